@@ -1,0 +1,65 @@
+// RAM wrapper testbench
+
+module szp_ram_tb;
+
+  // Shapes, with the macro that the selection rule gives in the macro view
+  localparam int unsigned SHAPES = 11;
+  localparam int unsigned KIND[SHAPES] = '{0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2};
+  localparam int unsigned DEPTH[SHAPES] = '{4096, 200, 100, 256, 128, 300, 64, 32, 64, 1000, 16};
+  localparam int unsigned WIDTH[SHAPES] = '{45, 300, 200, 500, 32, 70, 100, 200, 32, 50, 200};
+  localparam int unsigned MACRO_DEPTH[SHAPES] = '{2048, 256, 128, 256, 0, 128, 64, 32, 0, 128, 0};
+  localparam int unsigned MACRO_WIDTH[SHAPES] = '{39, 32, 64, 256, 0, 64, 64, 46, 0, 64, 0};
+
+  logic clk = 1'b0;
+  bit done[SHAPES];
+  int unsigned errors[SHAPES];
+  string test_name;
+
+  always #5 clk = ~clk;
+
+  for (genvar index = 0; index < SHAPES; index++) begin : g_shape
+    szp_ram_bench #(
+        .KIND       (KIND[index]),
+        .DEPTH      (DEPTH[index]),
+        .WIDTH      (WIDTH[index]),
+        .MACRO_DEPTH(MACRO_DEPTH[index]),
+        .MACRO_WIDTH(MACRO_WIDTH[index]),
+        .SEED_OFFSET(index * 7919)
+    ) u_bench (
+        .clk   (clk),
+        .done  (done[index]),
+        .errors(errors[index])
+    );
+  end
+
+  initial begin
+    int unsigned total;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "szp_ram_tb";
+`ifdef SZP_SYNTH_MACROS
+    $display("%s: macro view", test_name);
+`else
+    $display("%s: behavioural view", test_name);
+`endif
+
+    // Wait for every bench
+    for (int index = 0; index < SHAPES; index++) begin
+      wait (done[index]);
+      total += errors[index];
+    end
+    if (total != 0) begin
+      $fatal(1, "ERROR %0d mismatches", total);
+    end
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+  // Stop a hung run
+  int unsigned edges;
+  always @(posedge clk) begin
+    edges++;
+    if (edges > 200000) begin
+      $fatal(1, "ERROR cycle watchdog expired");
+    end
+  end
+
+endmodule

@@ -1,0 +1,72 @@
+// One-port RAM
+
+module szp_ram_1rw #(
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
+);
+
+`ifdef SZP_SYNTH_MACROS
+  localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
+`ifdef SZP_SYNTH_MACROS
+    szp_ram_1rw_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macro (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+`endif
+  end else begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Write the row from a plain always block. The random fill below also
+    // writes the array, and always_ff allows only one writer.
+    always @(posedge clk) begin
+      if (en && we) begin
+        mem[addr] <= wdata;
+      end
+    end
+
+    // Read row, undefined after a write
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        rdata <= mem[addr];
+      end else begin
+        rdata <= 'x;
+      end
+    end
+
+`ifndef SYNTHESIS
+    // Randomize contents on request
+    initial begin
+      if ($test$plusargs("szp_ram_random_init")) begin
+        for (int row = 0; row < DEPTH; row++) begin
+          logic [31:0] word;
+          for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+            if (bit_index % 32 == 0) word = $urandom();
+            mem[row][bit_index] = word[bit_index%32];
+          end
+        end
+      end
+    end
+`endif
+  end
+
+endmodule

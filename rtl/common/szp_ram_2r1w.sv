@@ -1,0 +1,97 @@
+// Two-read one-write RAM
+
+module szp_ram_2r1w #(
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              rd_en_a,
+    input  logic [ADDR_W-1:0] rd_addr_a,
+    output logic [ WIDTH-1:0] rd_data_a,
+    input  logic              rd_en_b,
+    input  logic [ADDR_W-1:0] rd_addr_b,
+    output logic [ WIDTH-1:0] rd_data_b,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data
+);
+
+`ifdef SZP_SYNTH_MACROS
+  localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
+`ifdef SZP_SYNTH_MACROS
+    // Replicate the array, one copy per read port
+    szp_ram_1r1w_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_copy_a (
+        .clk    (clk),
+        .rd_en  (rd_en_a),
+        .rd_addr(rd_addr_a),
+        .rd_data(rd_data_a),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data)
+    );
+
+    szp_ram_1r1w_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_copy_b (
+        .clk    (clk),
+        .rd_en  (rd_en_b),
+        .rd_addr(rd_addr_b),
+        .rd_data(rd_data_b),
+        .wr_en  (wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data)
+    );
+`endif
+  end else begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Write the row from a plain always block. The random fill below also
+    // writes the array, and always_ff allows only one writer.
+    always @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
+    end
+
+    // Read rows, old data on a collision
+    always_ff @(posedge clk) begin
+      if (rd_en_a) begin
+        rd_data_a <= mem[rd_addr_a];
+      end else begin
+        rd_data_a <= 'x;
+      end
+
+      if (rd_en_b) begin
+        rd_data_b <= mem[rd_addr_b];
+      end else begin
+        rd_data_b <= 'x;
+      end
+    end
+
+`ifndef SYNTHESIS
+    // Randomize contents on request
+    initial begin
+      if ($test$plusargs("szp_ram_random_init")) begin
+        for (int row = 0; row < DEPTH; row++) begin
+          logic [31:0] word;
+          for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+            if (bit_index % 32 == 0) word = $urandom();
+            mem[row][bit_index] = word[bit_index%32];
+          end
+        end
+      end
+    end
+`endif
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+// Framed record hand-off
+
+interface szp_rec_if #(
+    parameter int unsigned WIDTH = szp_pkg::RECORD_W
+) (
+    input logic clk
+);
+  import szp_pkg::*;
+
+  logic valid;
+  logic [WIDTH-1:0] rec;
+  reason_e reason;
+  logic [STAMP_W-1:0] launch;
+  logic [EPOCH_W-1:0] epoch;
+
+  modport framer(output valid, output rec, output reason, output launch, output epoch);
+  modport issue(input valid, input rec, input reason, input launch, input epoch);
+endinterface

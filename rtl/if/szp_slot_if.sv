@@ -1,0 +1,40 @@
+// Slot issue broadcast at stage S
+
+interface szp_slot_if (
+    input logic clk
+);
+  import szp_pkg::*;
+
+  logic slot_valid;
+  logic [SESSION_W-1:0] session;
+
+  logic ord_valid;
+  order_rec_t ord;
+  reason_e ord_reason;
+  logic [STAMP_W-1:0] ord_launch;
+  logic [EPOCH_W-1:0] ord_epoch;
+
+  logic exe_valid;
+  exec_rec_t exe;
+  reason_e exe_reason;
+  logic [STAMP_W-1:0] exe_launch;
+
+  // Readback pseudo-record in a slot with no order
+  logic rb_valid;
+  logic [1:0] rb_table;
+  logic [31:0] rb_index;
+  logic [INSTRUMENT_ID_W-1:0] rb_key;
+
+  modport issue(
+      output slot_valid, output session,
+      output ord_valid, output ord, output ord_reason, output ord_launch, output ord_epoch,
+      output exe_valid, output exe, output exe_reason, output exe_launch,
+      output rb_valid, output rb_table, output rb_index, output rb_key
+  );
+  modport unit(
+      input slot_valid, input session,
+      input ord_valid, input ord, input ord_reason, input ord_launch, input ord_epoch,
+      input exe_valid, input exe, input exe_reason, input exe_launch,
+      input rb_valid, input rb_table, input rb_index, input rb_key
+  );
+endinterface

@@ -1,0 +1,2 @@
+// Lint waivers, each with its reason above it
+`verilator_config

@@ -1,0 +1,33 @@
+// One-port RAM checks
+
+module szp_ram_1rw_checker #(
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic              clk,
+    input logic              en,
+    input logic              we,
+    input logic [ADDR_W-1:0] addr,
+    input logic [ WIDTH-1:0] wdata
+);
+
+  // Skip the first edge, where the driving registers still hold power-up values
+  bit armed;
+  always_ff @(posedge clk) armed <= 1'b1;
+
+  // Check controls and addresses
+  assert property (@(posedge clk) armed |-> !$isunknown(en))
+  else $error("szp_ram_1rw: enable is unknown");
+
+  assert property (@(posedge clk) armed && en |-> !$isunknown(we) && !$isunknown(addr))
+  else $error("szp_ram_1rw: write enable or address is unknown");
+
+  assert property (@(posedge clk) armed && en |-> 32'(addr) < DEPTH)
+  else $error("szp_ram_1rw: address %0d out of range", addr);
+
+  // Check write data
+  assert property (@(posedge clk) armed && en && we |-> !$isunknown(wdata))
+  else $error("szp_ram_1rw: write data has unknown bits");
+
+endmodule

@@ -1,0 +1,7 @@
+// Checkers and binds, simulation only
+rtl/sva/szp_ram_1rw_checker.sv
+rtl/sva/szp_ram_1r1w_checker.sv
+rtl/sva/szp_ram_2r1w_checker.sv
+rtl/sva/szp_fifo_checker.sv
+rtl/sva/szp_common_bind.sv
+// Unit checkers and binds

@@ -1,0 +1,298 @@
+#!/usr/bin/env python3
+"""Verilator test runner"""
+
+import argparse
+import os
+import re
+import signal
+import subprocess
+import sys
+import threading
+import time
+import zlib
+from concurrent.futures import ThreadPoolExecutor
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+
+DESIGN_LISTS = {
+    "large": ["rtl/szp_large.f", "rtl/szp_sva.f"],
+    "small": ["rtl/szp_small.f", "rtl/szp_sva.f"],
+    "unit": [],
+}
+STATUSES = ("expect-pass", "known-issue")
+DEFAULT_TIMEOUT = 600
+BUILD_TIMEOUT = 3600
+TARGET_LATENCY = 20
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--x-initial", "unique", "--x-assign", "unique",
+    "-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2",
+]
+
+FAILURE_LINE = re.compile(r"ERROR|%Error|Assertion failed")
+LATENCY_LINE = re.compile(r"LATENCY min=(\d+) max=(\d+)")
+
+
+@dataclass
+class Test:
+    name: str
+    build: str
+    top: str
+    filelist: str
+    plusargs: list
+    timeout: int
+    status: str
+    reason: str
+    outcome: str = "not run"
+    detail: str = ""
+    seconds: float = 0.0
+    latency: list = field(default_factory=list)
+
+    @property
+    def key(self):
+        return (self.top, self.filelist, self.build)
+
+
+def parse_list(path):
+    """Read the test list: name build top filelist plusargs timeout status [reason]."""
+    tests = []
+    errors = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        words = line.split()
+        where = f"{path}:{number}"
+        if len(words) < 7:
+            errors.append(f"{where}: expected at least 7 columns")
+            continue
+        name, build, top, filelist, plusargs, timeout, status = words[:7]
+        reason = " ".join(words[7:])
+        if build not in DESIGN_LISTS:
+            errors.append(f"{where}: build must be one of {', '.join(DESIGN_LISTS)}")
+        if status not in STATUSES:
+            errors.append(f"{where}: status must be one of {', '.join(STATUSES)}")
+        if status == "known-issue" and not reason:
+            errors.append(f"{where}: a known-issue test needs a reason")
+        if timeout != "-" and not timeout.isdigit():
+            errors.append(f"{where}: timeout must be seconds or -")
+        if any(test.name == name for test in tests):
+            errors.append(f"{where}: duplicate test name {name}")
+        tests.append(Test(
+            name=name, build=build, top=top, filelist=filelist,
+            plusargs=[] if plusargs == "-" else plusargs.split(","),
+            timeout=DEFAULT_TIMEOUT if timeout == "-" else int(timeout),
+            status=status, reason=reason))
+    return tests, errors
+
+
+def default_seed(name):
+    return zlib.crc32(name.encode()) % 1000000 + 1
+
+
+def build_binary(key, root, build_dir, jobs, log_lock):
+    """Verilate one (top, file list, build) and return the binary path or None."""
+    top, filelist, build = key
+    label = f"{build}-{top}-{Path(filelist).with_suffix('').as_posix().replace('/', '_')}"
+    obj = build_dir / label
+    obj.mkdir(parents=True, exist_ok=True)
+    binary = obj / top
+    log = obj / "build.log"
+    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--top-module", top,
+               "-Mdir", str(obj), "-o", top]
+    for design_list in DESIGN_LISTS[build]:
+        command += ["-f", design_list]
+    command += ["-f", filelist]
+
+    with log_lock:
+        print(f"build: {label}", flush=True)
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=BUILD_TIMEOUT)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    seconds = time.monotonic() - start
+    if code != 0 or not binary.exists():
+        with log_lock:
+            print(f"build: {label} FAILED ({code}) after {seconds:.0f} s, log {log}")
+            print("".join(log.read_text(errors="replace").splitlines(True)[-20:]), flush=True)
+        return None
+    with log_lock:
+        print(f"build: {label} done in {seconds:.0f} s", flush=True)
+    return binary
+
+
+def judge(test, returncode, output):
+    """Set the outcome from the exit code and the output lines."""
+    lines = output.splitlines()
+    for line in lines:
+        match = LATENCY_LINE.search(line)
+        if match:
+            test.latency.append((int(match.group(1)), int(match.group(2))))
+    failures = [line for line in lines if FAILURE_LINE.search(line)]
+    own_lines = [line for line in lines if line.strip() and not line.startswith("- ")]
+    pass_line = f"TEST PASSED {test.name}"
+    off_target = [pair for pair in test.latency if pair != (TARGET_LATENCY, TARGET_LATENCY)]
+
+    if returncode != 0:
+        test.outcome, test.detail = "failed", f"exit code {returncode}"
+    elif failures:
+        test.outcome, test.detail = "failed", failures[0].strip()[:160]
+    elif not own_lines or own_lines[-1].strip() != pass_line:
+        test.outcome, test.detail = "failed", f"no final '{pass_line}' line"
+    elif off_target:
+        low = min(pair[0] for pair in off_target)
+        high = max(pair[1] for pair in off_target)
+        test.outcome = "failed"
+        test.detail = f"latency min={low} max={high}, target exactly {TARGET_LATENCY}"
+    else:
+        test.outcome, test.detail = "passed", ""
+
+
+def run_test(test, binary, root, build_dir):
+    """Run one test binary with its plusargs and a fixed seed."""
+    run_dir = build_dir / "runs" / test.name
+    run_dir.mkdir(parents=True, exist_ok=True)
+    log = run_dir / "run.log"
+    seeds = [arg.split("=", 1)[1] for arg in test.plusargs if arg.startswith("+seed=")]
+    seed = seeds[0] if seeds else str(default_seed(test.name))
+    command = [str(binary), f"+test={test.name}", f"+verilator+seed+{seed}",
+               "+verilator+rand+reset+2", "+szp_ram_random_init"]
+    if not seeds:
+        command.append(f"+seed={seed}")
+    command += test.plusargs
+    (run_dir / "command").write_text(" ".join(command) + "\n")
+
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            returncode = process.wait(timeout=test.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            returncode = None
+    test.seconds = time.monotonic() - start
+    output = log.read_text(errors="replace")
+    if returncode is None:
+        test.outcome, test.detail = "timeout", f"no end within {test.timeout} s"
+    else:
+        judge(test, returncode, output)
+    return output
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=str(ROOT), help="source tree to build from")
+    parser.add_argument("--list", help="test list (default ROOT/dv/tests.list)")
+    parser.add_argument("--build-dir", default=None, help="default ROOT/build/tests")
+    parser.add_argument("--only", action="append", default=[], help="run only this test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="compile jobs and parallel test runs")
+    parser.add_argument("--results", help="write name, outcome, seconds and detail here")
+    args = parser.parse_args()
+
+    root = Path(args.root).resolve()
+    test_list = Path(args.list).resolve() if args.list else root / "dv" / "tests.list"
+    build_dir = Path(args.build_dir).resolve() if args.build_dir else root / "build" / "tests"
+
+    # Read the list
+    if not test_list.exists():
+        print(f"tests: FAILED, no test list at {test_list}")
+        return 1
+    tests, errors = parse_list(test_list)
+    for error in errors:
+        print(f"tests: {error}")
+    if errors:
+        print("tests: FAILED, the test list has errors")
+        return 1
+    if args.only:
+        unknown = sorted(set(args.only) - {test.name for test in tests})
+        if unknown:
+            print(f"tests: FAILED, not in the list: {', '.join(unknown)}")
+            return 1
+        tests = [test for test in tests if test.name in args.only]
+    if not tests:
+        print("tests: FAILED, the test list holds no test")
+        return 1
+
+    # Build each distinct binary once
+    lock = threading.Lock()
+    keys = list(dict.fromkeys(test.key for test in tests))
+    builders = max(1, min(len(keys), args.jobs // 2))
+    jobs_each = max(1, args.jobs // builders)
+    with ThreadPoolExecutor(max_workers=builders) as pool:
+        built = pool.map(lambda key: build_binary(key, root, build_dir, jobs_each, lock), keys)
+        binaries = dict(zip(keys, built))
+
+    # Run the tests
+    total = len(tests)
+    done = [0]
+
+    def run_one(test):
+        binary = binaries[test.key]
+        output = ""
+        if binary is None:
+            test.outcome, test.detail = "build-error", "the binary did not build"
+        elif not binary.exists():
+            test.outcome, test.detail = "failed", f"missing binary {binary}"
+        else:
+            output = run_test(test, binary, root, build_dir)
+        with lock:
+            done[0] += 1
+            note = f" ({test.detail})" if test.detail else ""
+            print(f"[{done[0]}/{total}] {test.name} {test.outcome} in {test.seconds:.1f} s"
+                  f"{note}", flush=True)
+            if test.outcome != "passed" and output:
+                tail = [line for line in output.splitlines() if line.strip()][-15:]
+                for line in tail:
+                    print(f"    {line}")
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        list(pool.map(run_one, tests))
+
+    # Summarize
+    print("\nsummary:")
+    width = max(len(test.name) for test in tests)
+    for test in tests:
+        print(f"  {test.name:<{width}}  {test.status:<11}  {test.outcome:<11}  "
+              f"{test.seconds:7.1f} s  {test.detail}")
+    known = [test for test in tests if test.status == "known-issue"]
+    for test in known:
+        if test.outcome == "passed":
+            print(f"known issue now passes: {test.name} ({test.reason})")
+        else:
+            print(f"known issue: {test.name} {test.outcome} ({test.reason})")
+
+    figures = [pair for test in tests for pair in test.latency]
+    if figures:
+        print(f"latency: min={min(pair[0] for pair in figures)} "
+              f"max={max(pair[1] for pair in figures)} over {len(figures)} reports, "
+              f"target exactly {TARGET_LATENCY}")
+    else:
+        print("latency: no test reported a figure")
+
+    if args.results:
+        with open(args.results, "w") as handle:
+            for test in tests:
+                handle.write(f"{test.name}\t{test.outcome}\t{test.seconds:.1f}\t{test.detail}\n")
+
+    passed = sum(test.outcome == "passed" for test in tests)
+    print(f"{passed} passed, {total - passed} failed")
+    blocking = [test for test in tests if test.status == "expect-pass" and test.outcome != "passed"]
+    if blocking:
+        print(f"tests: FAILED, {len(blocking)} expected to pass did not: "
+              f"{', '.join(test.name for test in blocking)}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,10 @@
+// Simulation models of the ASAP7 macros
+syn/models/szp_fakeram_model.sv
+syn/models/szp_fakeregfile_model.sv
+syn/models/fakeram7_2048x39.sv
+syn/models/fakeram7_256x256.sv
+syn/models/fakeram7_256x32.sv
+syn/models/fakeram7_128x64.sv
+syn/models/fakeregfile_128x64.sv
+syn/models/fakeregfile_64x64.sv
+syn/models/fakeregfile_32x46.sv
