@@ -22,3 +22,8 @@ rtl/common/szp_ram_1r1w.sv
 rtl/common/szp_ram_2r1w.sv
 rtl/common/szp_fifo.sv
 // Units
+rtl/ingress/szp_framer.sv
+rtl/ingress/szp_issue.sv
+rtl/egress/szp_decision.sv
+rtl/egress/szp_egress_queue.sv
+rtl/egress/szp_egress.sv

@@ -5,3 +5,8 @@ rtl/sva/szp_ram_2r1w_checker.sv
 rtl/sva/szp_fifo_checker.sv
 rtl/sva/szp_common_bind.sv
 // Unit checkers and binds
+rtl/sva/szp_framer_chk.sv
+rtl/sva/szp_issue_chk.sv
+rtl/sva/szp_decision_chk.sv
+rtl/sva/szp_egress_chk.sv
+rtl/sva/szp_egress_queue_chk.sv

@@ -1,0 +1,216 @@
+// Slot issue bench for one session count
+
+module tb_szp_issue_bench
+  import szp_pkg::*;
+#(
+    parameter int NUM_SESSIONS = 4
+) (
+    input  logic clk,
+    input  logic rst,
+    input  int   percent_record,
+    input  int   percent_readback,
+    input  int   records_wanted,
+    output int   errors,
+    output int   records,
+    output int   shared_slots,
+    output int   waited,
+    output int   readbacks,
+    output int   first_cycle,
+    output bit   done
+);
+
+  localparam int LANES = 2;
+
+  typedef struct {
+    logic [RECORD_W-1:0] rec;
+    reason_e             reason;
+    logic [STAMP_W-1:0]  launch;
+    logic [EPOCH_W-1:0]  epoch;
+  } item_t;
+
+  logic    [LANES-1:0][NUM_SESSIONS-1:0]               in_valid;
+  logic    [LANES-1:0][NUM_SESSIONS-1:0][RECORD_W-1:0] in_rec;
+  reason_e [LANES-1:0][NUM_SESSIONS-1:0]               in_reason;
+  logic    [LANES-1:0][NUM_SESSIONS-1:0][ STAMP_W-1:0] in_launch;
+  logic    [LANES-1:0][NUM_SESSIONS-1:0][ EPOCH_W-1:0] in_epoch;
+
+  szp_rec_if ord_rec[NUM_SESSIONS] (.clk(clk));
+  szp_rec_if exe_rec[NUM_SESSIONS] (.clk(clk));
+  szp_readback_if readback (.clk(clk));
+  szp_slot_if slot (.clk(clk));
+
+  for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_drive
+    assign ord_rec[session].valid  = in_valid[0][session];
+    assign ord_rec[session].rec    = in_rec[0][session];
+    assign ord_rec[session].reason = in_reason[0][session];
+    assign ord_rec[session].launch = in_launch[0][session];
+    assign ord_rec[session].epoch  = in_epoch[0][session];
+    assign exe_rec[session].valid  = in_valid[1][session];
+    assign exe_rec[session].rec    = in_rec[1][session];
+    assign exe_rec[session].reason = in_reason[1][session];
+    assign exe_rec[session].launch = in_launch[1][session];
+    assign exe_rec[session].epoch  = in_epoch[1][session];
+  end
+
+  szp_issue #(
+      .NUM_SESSIONS(NUM_SESSIONS)
+  ) u_issue (
+      .clk     (clk),
+      .rst     (rst),
+      .ord_rec (ord_rec),
+      .exe_rec (exe_rec),
+      .readback(readback),
+      .slot    (slot)
+  );
+
+  item_t expected[LANES][int];
+  int    next_allowed[LANES][NUM_SESSIONS];
+  int    cycle;
+  bit    taken;
+
+  function automatic int chance(int percent);
+    return ($urandom_range(99) < percent) ? 1 : 0;
+  endfunction
+
+  function automatic reason_e any_reason();
+    return (chance(70) != 0) ? REASON_NONE : reason_e'($urandom_range(6, 1));
+  endfunction
+
+  initial begin
+    errors = 0;
+    records = 0;
+    shared_slots = 0;
+    waited = 0;
+    readbacks = 0;
+    done = 0;
+    cycle = 0;
+    taken = 0;
+    first_cycle = 0;
+    in_valid = '0;
+    readback.req_valid = 1'b0;
+    readback.req_table = '0;
+    readback.req_index = '0;
+    readback.req_key = '0;
+    foreach (next_allowed[lane, session]) next_allowed[lane][session] = 0;
+
+    forever begin
+      @(negedge clk);
+
+      // Drive framer outputs, at most one record per lane every 6 cycles
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int session = 0; session < NUM_SESSIONS; session++) begin
+          in_valid[lane][session] = 1'b0;
+          if (!rst && records < records_wanted && cycle >= next_allowed[lane][session] && chance(
+                  percent_record
+              ) != 0) begin
+            in_valid[lane][session] = 1'b1;
+            for (int word = 0; word < RECORD_W / 32; word++) begin
+              in_rec[lane][session][32*word+:32] = $urandom();
+            end
+            in_reason[lane][session] = any_reason();
+            in_launch[lane][session] = STAMP_W'($urandom());
+            in_epoch[lane][session] = {$urandom(), $urandom()};
+            next_allowed[lane][session] = cycle + RECORD_SPACING +
+                ((chance(50) != 0) ? 0 : $urandom_range(8));
+          end
+        end
+      end
+
+      // Drive readback requests, held until taken
+      if (taken || rst) readback.req_valid = 1'b0;
+      if (!readback.req_valid && !rst && chance(percent_readback) != 0) begin
+        readback.req_valid = 1'b1;
+        readback.req_table = 2'($urandom());
+        readback.req_index = $urandom();
+        readback.req_key   = $urandom();
+      end
+      taken = 0;
+
+      #1;
+      if (rst) begin
+        expected[0].delete();
+        expected[1].delete();
+        foreach (next_allowed[lane, session]) next_allowed[lane][session] = 0;
+        cycle = 0;
+        continue;
+      end
+
+      // Place each new record in the model's slot
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int session = 0; session < NUM_SESSIONS; session++) begin
+          if (in_valid[lane][session]) begin
+            automatic int slot_cycle = cycle;
+            automatic item_t item;
+            while (slot_cycle % NUM_SESSIONS != session) slot_cycle++;
+            if (expected[lane].exists(slot_cycle)) begin
+              $display("ERROR N=%0d: model slot %0d taken twice", NUM_SESSIONS, slot_cycle);
+              errors++;
+            end
+            item.rec = in_rec[lane][session];
+            item.reason = in_reason[lane][session];
+            item.launch = in_launch[lane][session];
+            item.epoch = in_epoch[lane][session];
+            expected[lane][slot_cycle] = item;
+            records++;
+            if (slot_cycle != cycle) waited++;
+            if (cycle == 0) first_cycle++;
+          end
+        end
+      end
+
+      // Check the slot against the model
+      begin
+        automatic bit ord_expected = expected[0].exists(cycle);
+        automatic bit exe_expected = expected[1].exists(cycle);
+        automatic bit rb_expected = readback.req_valid && !ord_expected;
+        if (slot.session != SESSION_W'(cycle % NUM_SESSIONS)) begin
+          $display("ERROR N=%0d cycle %0d: slot session %0d", NUM_SESSIONS, cycle, slot.session);
+          errors++;
+        end
+        if (slot.ord_valid !== ord_expected || slot.exe_valid !== exe_expected ||
+            slot.rb_valid !== rb_expected || readback.req_ready !== rb_expected ||
+            slot.slot_valid !== (ord_expected || exe_expected || rb_expected)) begin
+          $display("ERROR N=%0d cycle %0d: lanes %b%b%b ready %b, model %b%b%b", NUM_SESSIONS,
+                   cycle, slot.ord_valid, slot.exe_valid, slot.rb_valid, readback.req_ready,
+                   ord_expected, exe_expected, rb_expected);
+          errors++;
+        end
+        if (ord_expected) begin
+          automatic item_t item = expected[0][cycle];
+          if (slot.ord !== order_rec_t'(item.rec) || slot.ord_reason !== item.reason ||
+              slot.ord_launch !== item.launch || slot.ord_epoch !== item.epoch) begin
+            $display("ERROR N=%0d cycle %0d: order lane fields differ", NUM_SESSIONS, cycle);
+            errors++;
+          end
+          expected[0].delete(cycle);
+        end
+        if (exe_expected) begin
+          automatic item_t item = expected[1][cycle];
+          if (slot.exe !== exec_rec_t'(item.rec) || slot.exe_reason !== item.reason ||
+              slot.exe_launch !== item.launch) begin
+            $display("ERROR N=%0d cycle %0d: execution lane fields differ", NUM_SESSIONS, cycle);
+            errors++;
+          end
+          expected[1].delete(cycle);
+        end
+        if (ord_expected && exe_expected) shared_slots++;
+        if (rb_expected) begin
+          if (slot.rb_table !== readback.req_table || slot.rb_index !== readback.req_index ||
+              slot.rb_key !== readback.req_key) begin
+            $display("ERROR N=%0d cycle %0d: readback fields differ", NUM_SESSIONS, cycle);
+            errors++;
+          end
+          if (cycle == 0) first_cycle++;
+          readbacks++;
+          taken = 1;
+        end
+      end
+
+      if (records >= records_wanted && expected[0].size() == 0 && expected[1].size() == 0) begin
+        done = 1;
+      end
+      cycle++;
+    end
+  end
+
+endmodule

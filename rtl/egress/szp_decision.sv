@@ -1,0 +1,185 @@
+// Decision and hand-off
+
+module szp_decision
+  import szp_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst,
+          szp_slot_if.unit        slot,
+          szp_lookup_if.user      lookup,
+          szp_verdict_if.decision static_verdict,
+          szp_verdict_if.decision order_verdict,
+          szp_verdict_if.decision exposure_verdict,
+          szp_order_ctx_if.user   order_ctx,
+          szp_ledger_if.decision  ledger,
+          szp_handoff_if.decision handoff
+);
+
+  localparam int unsigned CARRY_DEPTH = 16;
+  localparam int unsigned CARRY_ADDR_W = $clog2(CARRY_DEPTH);
+  localparam int unsigned CARRY_W = STAMP_W + RECORD_W;
+  localparam int unsigned COMBINATIONS = 4;
+
+  // Lowest nonzero reason of two
+  function automatic reason_e first_reason(input reason_e left, input reason_e right);
+    if (left == REASON_NONE) begin
+      return right;
+    end else if (right == REASON_NONE || left < right) begin
+      return left;
+    end else begin
+      return right;
+    end
+  endfunction
+
+  logic       [          CARRY_ADDR_W-1:0]                cycle;
+  logic       [STAGE_HANDOFF:STAGE_SLOT+1]                slot_valid_q;
+  logic       [STAGE_HANDOFF:STAGE_SLOT+1]                ord_valid_q;
+  logic       [ STAGE_LEDGER:STAGE_SLOT+1]                exe_valid_q;
+  logic       [STAGE_HANDOFF:STAGE_SLOT+1][SESSION_W-1:0] session_q;
+  reason_e    [ STAGE_LEDGER:STAGE_SLOT+1]                framing_q;
+
+  reason_e    [          COMBINATIONS-1:0]                verdict;
+  reason_e    [          COMBINATIONS-1:0]                ledger_reason;
+  logic       [                       1:0]                accept_history;
+  reason_e                                                selected;
+  logic                                                   ord_accept;
+
+  logic                                                   handoff_accept;
+  reason_e                                                handoff_reason;
+  logic                                                   handoff_keep_handle;
+  logic       [              HANDLE_W-1:0]                handoff_handle;
+  logic       [                 GEN_W-1:0]                handoff_generation;
+
+  order_rec_t                                             carry_rec;
+  logic       [               CARRY_W-1:0]                carry_write;
+  logic       [               CARRY_W-1:0]                carry_read;
+  order_rec_t                                             base;
+
+  // Count cycles for the carry RAM address
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cycle <= '0;
+    end else begin
+      cycle <= cycle + 1'b1;
+    end
+  end
+
+  // Carry lane flags down the pipeline
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_valid_q <= '0;
+      ord_valid_q  <= '0;
+      exe_valid_q  <= '0;
+    end else begin
+      slot_valid_q <= {slot_valid_q[STAGE_HANDOFF-1:STAGE_SLOT+1], slot.slot_valid};
+      ord_valid_q  <= {ord_valid_q[STAGE_HANDOFF-1:STAGE_SLOT+1], slot.ord_valid};
+      exe_valid_q  <= {exe_valid_q[STAGE_LEDGER-1:STAGE_SLOT+1], slot.exe_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    session_q <= {session_q[STAGE_HANDOFF-1:STAGE_SLOT+1], slot.session};
+    framing_q <= {framing_q[STAGE_LEDGER-1:STAGE_SLOT+1], slot.ord_reason};
+  end
+
+  // Carry the order record to the hand-off in a RAM
+  always_comb begin
+    carry_rec = slot.ord;
+    carry_rec.epoch = slot.ord_epoch[EPOCH_FIELD_W-1:0];
+  end
+
+  assign carry_write = {slot.ord_launch, carry_rec};
+
+  szp_ram_1r1w #(
+      .DEPTH(CARRY_DEPTH),
+      .WIDTH(CARRY_W)
+  ) u_carry (
+      .clk    (clk),
+      .rd_en  (ord_valid_q[STAGE_LEDGER]),
+      .rd_addr(cycle - CARRY_ADDR_W'(STAGE_LEDGER)),
+      .rd_data(carry_read),
+      .wr_en  (slot.ord_valid),
+      .wr_addr(cycle),
+      .wr_data(carry_write)
+  );
+
+  // Combine verdicts per accept combination at stage 9
+  for (genvar combination = 0; combination < COMBINATIONS; combination++) begin : g_combine
+    assign verdict[combination] = first_reason(
+        first_reason(
+            framing_q[STAGE_VERDICT], lookup.ord_reason[combination]
+        ),
+        first_reason(
+            first_reason(
+                static_verdict.reason[combination], order_verdict.reason[combination]
+            ),
+            exposure_verdict.reason[combination])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    ledger_reason <= verdict;
+  end
+
+  // Select by the accepts of the two slots ahead
+  assign selected   = ledger_reason[accept_history];
+  assign ord_accept = ord_valid_q[STAGE_LEDGER] && (selected == REASON_NONE);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      accept_history <= '0;
+    end else begin
+      accept_history <= {accept_history[0], ord_accept};
+    end
+  end
+
+  // Broadcast at the ledger stage
+  assign ledger.slot_valid = slot_valid_q[STAGE_LEDGER];
+  assign ledger.session    = session_q[STAGE_LEDGER];
+  assign ledger.ord_valid  = ord_valid_q[STAGE_LEDGER];
+  assign ledger.ord_accept = ord_accept;
+  assign ledger.ord_reason = ord_valid_q[STAGE_LEDGER] ? selected : REASON_NONE;
+  assign ledger.exe_valid  = exe_valid_q[STAGE_LEDGER];
+
+  // Register the outcome for the hand-off
+  always_ff @(posedge clk) begin
+    handoff_accept      <= ord_accept;
+    handoff_reason      <= selected;
+    handoff_keep_handle <= framing_q[STAGE_LEDGER] == REASON_NONE;
+    handoff_handle      <= order_ctx.handle;
+    handoff_generation  <= order_ctx.generation;
+  end
+
+  // Build the forwarded order or the reject
+  assign base = order_rec_t'(carry_read[RECORD_W-1:0]);
+
+  always_comb begin
+    handoff.rec = base;
+    if (handoff_accept) begin
+      handoff.rec.handle     = handoff_handle;
+      handoff.rec.generation = handoff_generation;
+      handoff.rec.flags      = '0;
+      handoff.rec.reason     = REASON_NONE;
+    end else begin
+      handoff.rec.reason = handoff_reason;
+      if (base.msg_type inside {TYPE_NEW, TYPE_CANCEL, TYPE_REPLACE}) begin
+        handoff.rec.msg_type = TYPE_REJECT | base.msg_type;
+      end else begin
+        handoff.rec.msg_type = TYPE_REJECT;
+      end
+      if (base.msg_type inside {TYPE_CANCEL, TYPE_REPLACE} && handoff_keep_handle) begin
+        handoff.rec.handle     = handoff_handle;
+        handoff.rec.generation = handoff_generation;
+      end else begin
+        handoff.rec.handle     = '0;
+        handoff.rec.generation = '0;
+      end
+    end
+  end
+
+  assign handoff.valid   = ord_valid_q[STAGE_HANDOFF];
+  assign handoff.session = session_q[STAGE_HANDOFF];
+  assign handoff.accept  = handoff_accept;
+  assign handoff.launch  = carry_read[CARRY_W-1-:STAMP_W];
+
+endmodule

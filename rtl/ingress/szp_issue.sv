@@ -1,0 +1,144 @@
+// Slot issue
+
+module szp_issue
+  import szp_pkg::*;
+#(
+    parameter int unsigned NUM_SESSIONS = 4
+) (
+    input logic                    clk,
+    input logic                    rst,
+          szp_rec_if.issue         ord_rec [NUM_SESSIONS],
+          szp_rec_if.issue         exe_rec [NUM_SESSIONS],
+          szp_readback_if.injector readback,
+          szp_slot_if.issue        slot
+);
+
+  localparam int unsigned SLOT_W = (NUM_SESSIONS > 1) ? $clog2(NUM_SESSIONS) : 1;
+  localparam logic [SLOT_W-1:0] LAST_SESSION = SLOT_W'(NUM_SESSIONS - 1);
+
+  if (NUM_SESSIONS < 1 || NUM_SESSIONS > MAX_SESSIONS) begin : g_bad_sessions
+    $error("szp_issue: NUM_SESSIONS %0d out of range", NUM_SESSIONS);
+  end
+
+  logic    [      SLOT_W-1:0]               slot_session;
+
+  // Framer outputs, one per lane and session
+  logic    [NUM_SESSIONS-1:0]               ord_in_valid;
+  logic    [NUM_SESSIONS-1:0][RECORD_W-1:0] ord_in_rec;
+  reason_e [NUM_SESSIONS-1:0]               ord_in_reason;
+  logic    [NUM_SESSIONS-1:0][ STAMP_W-1:0] ord_in_launch;
+  logic    [NUM_SESSIONS-1:0][ EPOCH_W-1:0] ord_in_epoch;
+  logic    [NUM_SESSIONS-1:0]               exe_in_valid;
+  logic    [NUM_SESSIONS-1:0][RECORD_W-1:0] exe_in_rec;
+  reason_e [NUM_SESSIONS-1:0]               exe_in_reason;
+  logic    [NUM_SESSIONS-1:0][ STAMP_W-1:0] exe_in_launch;
+
+  // Records waiting for their slot
+  logic    [NUM_SESSIONS-1:0]               ord_wait_valid;
+  logic    [NUM_SESSIONS-1:0][RECORD_W-1:0] ord_wait_rec;
+  reason_e [NUM_SESSIONS-1:0]               ord_wait_reason;
+  logic    [NUM_SESSIONS-1:0][ STAMP_W-1:0] ord_wait_launch;
+  logic    [NUM_SESSIONS-1:0][ EPOCH_W-1:0] ord_wait_epoch;
+  logic    [NUM_SESSIONS-1:0]               exe_wait_valid;
+  logic    [NUM_SESSIONS-1:0][RECORD_W-1:0] exe_wait_rec;
+  reason_e [NUM_SESSIONS-1:0]               exe_wait_reason;
+  logic    [NUM_SESSIONS-1:0][ STAMP_W-1:0] exe_wait_launch;
+
+  logic                                     ord_issue;
+  logic                                     exe_issue;
+
+  // Step the slot session
+  always_ff @(posedge clk) begin
+    if (rst || slot_session == LAST_SESSION) begin
+      slot_session <= '0;
+    end else begin
+      slot_session <= slot_session + 1'b1;
+    end
+  end
+
+  // Flatten the framer interfaces
+  for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_input
+    assign ord_in_valid[session]  = ord_rec[session].valid;
+    assign ord_in_rec[session]    = ord_rec[session].rec;
+    assign ord_in_reason[session] = ord_rec[session].reason;
+    assign ord_in_launch[session] = ord_rec[session].launch;
+    assign ord_in_epoch[session]  = ord_rec[session].epoch;
+    assign exe_in_valid[session]  = exe_rec[session].valid;
+    assign exe_in_rec[session]    = exe_rec[session].rec;
+    assign exe_in_reason[session] = exe_rec[session].reason;
+    assign exe_in_launch[session] = exe_rec[session].launch;
+  end
+
+  // Hold records that arrive outside their slot
+  for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_wait
+    logic in_slot;
+    assign in_slot = slot_session == SLOT_W'(session);
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        ord_wait_valid[session] <= 1'b0;
+        exe_wait_valid[session] <= 1'b0;
+      end else begin
+        ord_wait_valid[session] <= ord_in_valid[session] && !in_slot ||
+            ord_wait_valid[session] && !in_slot;
+        exe_wait_valid[session] <= exe_in_valid[session] && !in_slot ||
+            exe_wait_valid[session] && !in_slot;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ord_in_valid[session] && !in_slot) begin
+        ord_wait_rec[session]    <= ord_in_rec[session];
+        ord_wait_reason[session] <= ord_in_reason[session];
+        ord_wait_launch[session] <= ord_in_launch[session];
+        ord_wait_epoch[session]  <= ord_in_epoch[session];
+      end
+      if (exe_in_valid[session] && !in_slot) begin
+        exe_wait_rec[session]    <= exe_in_rec[session];
+        exe_wait_reason[session] <= exe_in_reason[session];
+        exe_wait_launch[session] <= exe_in_launch[session];
+      end
+    end
+  end
+
+  // Drive the slot from the waiting record or straight from the framer
+  assign ord_issue = ord_wait_valid[slot_session] || ord_in_valid[slot_session];
+  assign exe_issue = exe_wait_valid[slot_session] || exe_in_valid[slot_session];
+
+  assign slot.session = SESSION_W'(slot_session);
+  assign slot.ord_valid = ord_issue;
+  assign slot.exe_valid = exe_issue;
+  assign slot.slot_valid = ord_issue || exe_issue || slot.rb_valid;
+
+  always_comb begin
+    if (ord_wait_valid[slot_session]) begin
+      slot.ord        = order_rec_t'(ord_wait_rec[slot_session]);
+      slot.ord_reason = ord_wait_reason[slot_session];
+      slot.ord_launch = ord_wait_launch[slot_session];
+      slot.ord_epoch  = ord_wait_epoch[slot_session];
+    end else begin
+      slot.ord        = order_rec_t'(ord_in_rec[slot_session]);
+      slot.ord_reason = ord_in_reason[slot_session];
+      slot.ord_launch = ord_in_launch[slot_session];
+      slot.ord_epoch  = ord_in_epoch[slot_session];
+    end
+
+    if (exe_wait_valid[slot_session]) begin
+      slot.exe        = exec_rec_t'(exe_wait_rec[slot_session]);
+      slot.exe_reason = exe_wait_reason[slot_session];
+      slot.exe_launch = exe_wait_launch[slot_session];
+    end else begin
+      slot.exe        = exec_rec_t'(exe_in_rec[slot_session]);
+      slot.exe_reason = exe_in_reason[slot_session];
+      slot.exe_launch = exe_in_launch[slot_session];
+    end
+  end
+
+  // Place readback requests in slots with no order
+  assign readback.req_ready = readback.req_valid && !ord_issue && !rst;
+  assign slot.rb_valid = readback.req_ready;
+  assign slot.rb_table = readback.req_table;
+  assign slot.rb_index = readback.req_index;
+  assign slot.rb_key = readback.req_key;
+
+endmodule

@@ -1,0 +1,61 @@
+// Decision checks
+
+module szp_decision_chk
+  import szp_pkg::*;
+(
+    input logic    clk,
+    input logic    rst,
+    input logic    slot_ord_valid,
+    input logic    ledger_ord_valid,
+    input logic    ledger_ord_accept,
+    input reason_e ledger_ord_reason,
+    input logic    handoff_valid,
+    input logic    handoff_accept
+);
+
+  logic [STAGE_HANDOFF:0] ord_shadow;
+
+  // Shadow the order lane down the pipeline
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ord_shadow <= '0;
+    end else begin
+      ord_shadow <= {ord_shadow[STAGE_HANDOFF-1:0], slot_ord_valid};
+    end
+  end
+
+  // Check the ledger broadcast
+  assert property (@(posedge clk) disable iff (rst) ledger_ord_valid == ord_shadow[STAGE_LEDGER-1])
+  else $error("szp_decision_chk: order lane reached L at the wrong stage");
+
+  assert property (@(posedge clk) disable iff (rst)
+      ledger_ord_accept |-> ledger_ord_valid && ledger_ord_reason == REASON_NONE)
+  else $error("szp_decision_chk: accept without a valid order or with a reason");
+
+  assert property (@(posedge clk) disable iff (rst)
+      ledger_ord_valid && !ledger_ord_accept |-> ledger_ord_reason != REASON_NONE)
+  else $error("szp_decision_chk: reject without a reason");
+
+  // Check the hand-off follows L by one cycle
+  assert property (@(posedge clk) disable iff (rst) handoff_valid == ord_shadow[STAGE_HANDOFF-1])
+  else $error("szp_decision_chk: hand-off at the wrong stage");
+
+  assert property (@(posedge clk) disable iff (rst) $past(
+      !rst
+  ) && handoff_valid |-> handoff_accept == $past(
+      ledger_ord_accept
+  ))
+  else $error("szp_decision_chk: hand-off accept differs from L");
+
+endmodule
+
+bind szp_decision szp_decision_chk u_decision_chk (
+    .clk              (clk),
+    .rst              (rst),
+    .slot_ord_valid   (slot.ord_valid),
+    .ledger_ord_valid (ledger.ord_valid),
+    .ledger_ord_accept(ledger.ord_accept),
+    .ledger_ord_reason(ledger.ord_reason),
+    .handoff_valid    (handoff.valid),
+    .handoff_accept   (handoff.accept)
+);

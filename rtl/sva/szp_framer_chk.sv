@@ -1,0 +1,104 @@
+// Framer checks
+
+module szp_framer_chk
+  import szp_pkg::*;
+#(
+    parameter int unsigned KIND = FRAMER_ORDER
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               hold,
+    input logic               s_tvalid,
+    input logic               s_tready,
+    input logic               s_tlast,
+    input logic               complete,
+    input logic               out_valid,
+    input logic [STAMP_W-1:0] out_launch,
+    input logic [  SEQ_W-1:0] expected_seq
+);
+
+  logic        [STAMP_W-1:0] cycle;
+  logic        [STAMP_W-1:0] completion_cycle;
+  int unsigned               since_tlast;
+  int unsigned               since_complete;
+
+  // Shadow the cycle count and spacing
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cycle          <= '0;
+      since_tlast    <= RECORD_SPACING;
+      since_complete <= RECORD_SPACING;
+    end else begin
+      cycle <= cycle + 1'b1;
+      if (s_tvalid && s_tready && s_tlast) begin
+        since_tlast <= 1;
+      end else if (since_tlast < RECORD_SPACING) begin
+        since_tlast <= since_tlast + 1;
+      end
+      if (complete) begin
+        since_complete <= 1;
+      end else if (since_complete < RECORD_SPACING) begin
+        since_complete <= since_complete + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (complete) begin
+      completion_cycle <= cycle;
+    end
+  end
+
+  // Check tready rules
+  assert property (@(posedge clk) rst || hold |-> !s_tready)
+  else $error("szp_framer_chk: tready high in reset or hold");
+
+  assert property (@(posedge clk) disable iff (rst)
+      s_tvalid && s_tready && s_tlast |-> since_tlast >= RECORD_SPACING)
+  else $error("szp_framer_chk: tlast accepted %0d cycles after the previous one", since_tlast);
+
+  // Check record spacing and stamps
+  assert property (@(posedge clk) disable iff (rst) complete |-> since_complete >= RECORD_SPACING)
+  else $error("szp_framer_chk: records completed %0d cycles apart", since_complete);
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_valid |-> out_launch == completion_cycle + STAMP_W'(DECISION_LATENCY))
+  else
+    $error(
+        "szp_framer_chk: launch stamp %0d is not completion + %0d", out_launch, DECISION_LATENCY
+    );
+
+  assert property (@(posedge clk) disable iff (rst) out_valid |=> !out_valid)
+  else $error("szp_framer_chk: record valid for two cycles");
+
+  // Check the sequence number steps by one
+  if (KIND != FRAMER_REFERENCE) begin : g_sequence
+    assert property (@(posedge clk) disable iff (rst) $past(
+        !rst
+    ) && !$stable(
+        expected_seq
+    ) |-> expected_seq == $past(
+        expected_seq
+    ) + 1'b1)
+    else $error("szp_framer_chk: expected sequence jumped");
+  end else begin : g_no_sequence
+    assert property (@(posedge clk) disable iff (rst) $past(!rst) |-> $stable(expected_seq))
+    else $error("szp_framer_chk: reference stream changed its sequence number");
+  end
+
+endmodule
+
+bind szp_framer szp_framer_chk #(
+    .KIND(KIND)
+) u_framer_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .hold        (hold),
+    .s_tvalid    (s_tvalid),
+    .s_tready    (s_tready),
+    .s_tlast     (s_tlast),
+    .complete    (complete),
+    .out_valid   (out.valid),
+    .out_launch  (out.launch),
+    .expected_seq(expected_seq)
+);

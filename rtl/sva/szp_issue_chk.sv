@@ -1,0 +1,68 @@
+// Slot issue checks
+
+module szp_issue_chk
+  import szp_pkg::*;
+#(
+    parameter int unsigned NUM_SESSIONS = 4
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic [NUM_SESSIONS-1:0] ord_in_valid,
+    input logic [NUM_SESSIONS-1:0] ord_wait_valid,
+    input logic [NUM_SESSIONS-1:0] exe_in_valid,
+    input logic [NUM_SESSIONS-1:0] exe_wait_valid,
+    input logic                    slot_ord_valid,
+    input logic                    slot_exe_valid,
+    input logic                    slot_rb_valid,
+    input logic                    slot_valid,
+    input logic [   SESSION_W-1:0] slot_session,
+    input logic                    req_valid,
+    input logic                    req_ready
+);
+
+  // Check that no record needs a slot that is still taken
+  for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
+    assert property (@(posedge clk) disable iff (rst)
+        !(ord_in_valid[session] && ord_wait_valid[session]))
+    else $error("szp_issue_chk: order slot of session %0d needed twice", session);
+
+    assert property (@(posedge clk) disable iff (rst)
+        !(exe_in_valid[session] && exe_wait_valid[session]))
+    else $error("szp_issue_chk: execution slot of session %0d needed twice", session);
+  end
+
+  // Check slot sessions and lanes
+  assert property (@(posedge clk) disable iff (rst) 32'(slot_session) < NUM_SESSIONS)
+  else $error("szp_issue_chk: slot session %0d out of range", slot_session);
+
+  assert property (@(posedge clk) disable iff (rst)
+      slot_valid == (slot_ord_valid || slot_exe_valid || slot_rb_valid))
+  else $error("szp_issue_chk: slot valid does not match its lanes");
+
+  // Check readback placement
+  assert property (@(posedge clk) disable iff (rst)
+      req_ready |-> req_valid && !slot_ord_valid && slot_rb_valid)
+  else $error("szp_issue_chk: readback placed in an order slot");
+
+  assert property (@(posedge clk) disable iff (rst) req_valid && !slot_ord_valid |-> req_ready)
+  else $error("szp_issue_chk: readback skipped a free slot");
+
+endmodule
+
+bind szp_issue szp_issue_chk #(
+    .NUM_SESSIONS(NUM_SESSIONS)
+) u_issue_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .ord_in_valid  (ord_in_valid),
+    .ord_wait_valid(ord_wait_valid),
+    .exe_in_valid  (exe_in_valid),
+    .exe_wait_valid(exe_wait_valid),
+    .slot_ord_valid(slot.ord_valid),
+    .slot_exe_valid(slot.exe_valid),
+    .slot_rb_valid (slot.rb_valid),
+    .slot_valid    (slot.slot_valid),
+    .slot_session  (slot.session),
+    .req_valid     (readback.req_valid),
+    .req_ready     (readback.req_ready)
+);
