@@ -54,13 +54,14 @@ module szp_egress_queue
   logic                    advance;
   logic [BEAT_INDEX_W-1:0] load_beat;
   logic [    RECORD_W-1:0] head_rec;
+  logic                    tvalid_q;
 
   // Mark the oldest waiting record due one cycle before its launch
   assign mark = (due_count != count) && (slot_launch[due_index] == cycle + 1'b1);
   assign head_due = (due_count != '0) || mark;
 
   // Load the output register beat by beat
-  assign output_free = !m_tvalid || m_tready;
+  assign output_free = !tvalid_q || m_tready;
   assign advance = output_free && sending;
   assign start = output_free && !sending && head_due;
   assign pop = advance && (beat == LAST_BEAT - 1'b1);
@@ -70,17 +71,17 @@ module szp_egress_queue
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      m_tvalid <= 1'b0;
+      tvalid_q <= 1'b0;
       m_tlast  <= 1'b0;
       sending  <= 1'b0;
       beat     <= '0;
     end else if (start || advance) begin
-      m_tvalid <= 1'b1;
+      tvalid_q <= 1'b1;
       m_tlast  <= load_beat == LAST_BEAT;
       sending  <= !pop;
       beat     <= load_beat;
     end else if (output_free) begin
-      m_tvalid <= 1'b0;
+      tvalid_q <= 1'b0;
       m_tlast  <= 1'b0;
     end
   end
@@ -92,6 +93,9 @@ module szp_egress_queue
   end
 
   assign m_tkeep = '1;
+
+  // Drop tvalid in the first cycle of reset, because no port may offer a transfer in reset
+  assign m_tvalid = tvalid_q && !rst;
 
   // Store records
   always_ff @(posedge clk) begin
