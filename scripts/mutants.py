@@ -198,8 +198,10 @@ def op_stuck_at(code, region, kind, assignment):
     start, end = region
     right = code[start:end].strip()
     stuck = "'1" if zlib.crc32(code.encode()) % 2 else "'0"
-    if right == stuck:
-        stuck = "'0" if stuck == "'1" else "'1"
+    if re.fullmatch(r"(\d*'[bdh])?0+|'0", right):
+        stuck = "'1"
+    elif re.fullmatch(r"1'b1|'1", right):
+        stuck = "'0"
     return replace_span(code, start, end, f" {stuck}")
 
 

@@ -324,6 +324,7 @@ package szp_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_READ_STATUS = 16'h0510;
   localparam logic [AXIL_ADDR_W-1:0] REG_READ_DATA = 16'h0540;
   localparam logic [AXIL_ADDR_W-1:0] REG_ANOMALY_COUNT = 16'h0600;
+  localparam logic [AXIL_ADDR_W-1:0] REG_REF_DROP_COUNT = 16'h0604;
 
   localparam logic [31:0] ID_VALUE = 32'h535A_5031;
 
