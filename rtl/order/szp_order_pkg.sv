@@ -1,0 +1,249 @@
+// Order state layouts and helpers
+
+package szp_order_pkg;
+  import szp_pkg::*;
+
+  // Pipeline depth of the forwarding records
+  localparam int unsigned ORDER_LAST = 14;
+  localparam int unsigned EXEC_LAST = 10;
+
+  // Replace window for builds with fewer than four sessions
+  localparam int unsigned RACE_WINDOW = 3;
+
+  typedef struct packed {
+    logic [QTY_W-1:0]   quantity;
+    logic [PRICE_W-1:0] magnitude;
+  } terms_t;
+
+  // Order half, written by the order lane
+  typedef struct packed {
+    logic valid;
+    logic [GEN_W-1:0] generation;
+    logic [SESSION_W-1:0] session;
+    logic [ACCOUNT_FIELD_W-1:0] account;
+    logic [INSTRUMENT_ID_W-1:0] instrument;
+    logic sell;
+    logic [COID_W-1:0] coid;
+    terms_t [1:0] terms;
+    logic replace_request;
+    logic cancel_request;
+    logic reserve_toggle;
+    logic [NOTIONAL_W-1:0] reserved;
+    logic [QTY_W-1:0] reserved_qty;
+  } order_half_t;
+
+  // Execution half, written by the execution lane
+  typedef struct packed {
+    logic written;
+    logic [GEN_W-1:0] generation;
+    logic term_select;
+    logic replace_response;
+    logic cancel_response;
+    logic closed;
+    logic [QTY_W-1:0] filled;
+    logic reserve_seen;
+    logic [NOTIONAL_W-1:0] reserved;
+    logic [QTY_W-1:0] reserved_qty;
+  } exec_half_t;
+
+  // Both halves of one handle
+  typedef struct packed {
+    order_half_t order;
+    exec_half_t  exec;
+  } order_copy_t;
+
+  // State derived from the two halves
+  typedef struct packed {
+    logic current;
+    logic live;
+    logic replace_pending;
+    logic cancel_pending;
+    logic term_select;
+    logic replace_response;
+    logic cancel_response;
+    logic [QTY_W-1:0] filled;
+    logic [NOTIONAL_W-1:0] reserved;
+    logic [QTY_W-1:0] reserved_qty;
+  } order_state_t;
+
+  // Table writes at L
+  typedef struct packed {
+    logic valid;
+    logic allocate;
+    logic [HANDLE_W-1:0] handle;
+    order_half_t row;
+  } order_write_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [HANDLE_W-1:0] handle;
+    exec_half_t row;
+  } exec_write_t;
+
+  // Reservation after an execution report
+  typedef enum logic [1:0] {
+    AFTER_KEEP = 2'd0,
+    AFTER_CURRENT = 2'd1,
+    AFTER_LARGER = 2'd2,
+    AFTER_ZERO = 2'd3
+  } after_e;
+
+  // Order lane record seen by the execution lane
+  typedef struct packed {
+    logic valid;
+    logic is_new;
+    logic is_cancel;
+    logic is_replace;
+    logic [SESSION_W-1:0] session;
+    logic target;
+    logic [HANDLE_W-1:0] handle;
+    terms_t terms;
+    logic [NOTIONAL_W-1:0] reserved_after;
+    logic [QTY_W-1:0] reserved_qty_after;
+    logic accepted;
+  } order_fwd_t;
+
+  // Execution lane record seen by the order lane
+  typedef struct packed {
+    logic valid;
+    logic [SESSION_W-1:0] session;
+    logic [HANDLE_W-1:0] handle;
+    logic [GEN_W-1:0] generation;
+    logic changed;
+    exec_half_t row;
+    after_e choice;
+    logic [NOTIONAL_W-1:0] reserved_before;
+    logic [QTY_W-1:0] reserved_qty_before;
+    logic [QTY_W-1:0] leaves_current;
+    logic [QTY_W-1:0] leaves_pending;
+    logic [NOTIONAL_W-1:0] product_current;
+    logic [NOTIONAL_W-1:0] product_pending;
+  } exec_fwd_t;
+
+  // Readback response of one handle
+  typedef struct packed {
+    logic [23:0] reserved_bits;
+    logic [QTY_W-1:0] reserved_qty;
+    logic [NOTIONAL_W-1:0] reserved;
+    logic [QTY_W-1:0] filled;
+    terms_t pending_terms;
+    terms_t current_terms;
+    logic [COID_W-1:0] coid;
+    logic [INSTRUMENT_ID_W-1:0] instrument;
+    logic [ACCOUNT_FIELD_W-1:0] account;
+    logic [7:0] session;
+    logic [GEN_W-1:0] generation;
+    logic [7:0] flags;
+  } order_readback_t;
+
+  localparam int unsigned READBACK_ALLOCATED = 0;
+  localparam int unsigned READBACK_LIVE = 1;
+  localparam int unsigned READBACK_SELL = 2;
+  localparam int unsigned READBACK_REPLACE_PENDING = 3;
+  localparam int unsigned READBACK_CANCEL_PENDING = 4;
+
+  // Magnitude of a signed price
+  function automatic logic [PRICE_W-1:0] price_magnitude(input logic [PRICE_W-1:0] price);
+    return price[PRICE_W-1] ? (~price + 1'b1) : price;
+  endfunction
+
+  // Quantity left after a fill, never below zero
+  function automatic logic [QTY_W-1:0] leaves_of(input logic [QTY_W-1:0] quantity,
+                                                 input logic [QTY_W-1:0] filled,
+                                                 input logic [QTY_W-1:0] fill);
+    logic [QTY_W+1:0] difference;
+    difference = {2'b00, quantity} - {2'b00, filled} - {2'b00, fill};
+    return difference[QTY_W+1] ? '0 : difference[QTY_W-1:0];
+  endfunction
+
+  // Cumulative fill, held at the largest quantity
+  function automatic logic [QTY_W-1:0] add_fill(input logic [QTY_W-1:0] filled,
+                                                input logic [QTY_W-1:0] fill);
+    logic [QTY_W:0] sum;
+    sum = {1'b0, filled} + {1'b0, fill};
+    return sum[QTY_W] ? '1 : sum[QTY_W-1:0];
+  endfunction
+
+  // Combine the halves of one handle; most order fields are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic order_state_t derive(input order_half_t order, input exec_half_t exec);
+    order_state_t state;
+    state.current = exec.written && exec.generation == order.generation;
+    state.live = order.valid && !(state.current && exec.closed);
+    state.term_select = state.current && exec.term_select;
+    state.replace_response = state.current && exec.replace_response;
+    state.cancel_response = state.current && exec.cancel_response;
+    state.replace_pending = order.replace_request ^ state.replace_response;
+    state.cancel_pending = order.cancel_request ^ state.cancel_response;
+    state.filled = state.current ? exec.filled : '0;
+    if (state.current && exec.reserve_seen == order.reserve_toggle) begin
+      state.reserved = exec.reserved;
+      state.reserved_qty = exec.reserved_qty;
+    end else begin
+      state.reserved = order.reserved;
+      state.reserved_qty = order.reserved_qty;
+    end
+    return state;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Apply this cycle's table writes to a held copy; allocation does not matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic order_copy_t snoop(input order_copy_t copy, input logic [HANDLE_W-1:0] handle,
+                                        input order_write_t order_write,
+                                        input exec_write_t exec_write);
+    order_copy_t result;
+    result = copy;
+    if (order_write.valid && order_write.handle == handle) result.order = order_write.row;
+    if (exec_write.valid && exec_write.handle == handle) result.exec = exec_write.row;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sixteen-bit partial products of a 64 by 32 multiply
+  function automatic logic [7:0][31:0] partial_products(input logic [63:0] a, input logic [31:0] b);
+    logic [7:0][31:0] products;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        products[2*i+j] = 32'(a[16*i+:16]) * 32'(b[16*j+:16]);
+      end
+    end
+    return products;
+  endfunction
+
+  // Sum of partial products, exact in 96 bits
+  function automatic logic [NOTIONAL_W-1:0] product_sum(input logic [7:0][31:0] products);
+    logic [NOTIONAL_W-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        sum = sum + (NOTIONAL_W'(products[2*i+j]) << (16 * (i + j)));
+      end
+    end
+    return sum;
+  endfunction
+
+  // Reservation left by an execution report
+  function automatic logic [NOTIONAL_W-1:0] notional_after(
+      input after_e choice, input logic [NOTIONAL_W-1:0] prior,
+      input logic [NOTIONAL_W-1:0] current, input logic [NOTIONAL_W-1:0] pending);
+    case (choice)
+      AFTER_CURRENT: return current;
+      AFTER_LARGER: return (current >= pending) ? current : pending;
+      AFTER_ZERO: return '0;
+      default: return prior;
+    endcase
+  endfunction
+
+  function automatic logic [QTY_W-1:0] quantity_after(
+      input after_e choice, input logic [QTY_W-1:0] prior, input logic [QTY_W-1:0] current,
+      input logic [QTY_W-1:0] pending);
+    case (choice)
+      AFTER_CURRENT: return current;
+      AFTER_LARGER: return (current >= pending) ? current : pending;
+      AFTER_ZERO: return '0;
+      default: return prior;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,90 @@
+// Execution lane checks
+
+module szp_exec_chk
+  import szp_pkg::*;
+  import szp_order_pkg::*;
+#(
+    parameter int unsigned NUM_HANDLES = 65536
+) (
+    input logic clk,
+    input logic rst,
+    input logic changed,
+    input logic [NOTIONAL_W-1:0] reserved_after,
+    input logic [NOTIONAL_W-1:0] reserved_prior,
+    input logic [QTY_W-1:0] reserved_qty_after,
+    input logic [QTY_W-1:0] reserved_qty_prior,
+    input logic [NOTIONAL_W-1:0] release_notional,
+    input logic [POSITION_W-1:0] release_qty,
+    input logic apply,
+    input logic [ANOMALY_W-1:0] delta_anomaly,
+    input logic exec_write_valid,
+    input logic [HANDLE_W-1:0] exec_write_handle,
+    input logic exec_write_closed,
+    input logic [NOTIONAL_W-1:0] exec_write_reserved,
+    input logic [QTY_W-1:0] exec_write_reserved_qty,
+    input logic free_valid,
+    input logic [ANOMALY_W-1:0] anomaly
+);
+  localparam logic [ANOMALY_W-1:0] OUTCOME = ANOMALY_W'((1 << ANOMALY_UNKNOWN)
+      | (1 << ANOMALY_LATE_FILL) | (1 << ANOMALY_OVERFILL) | (1 << ANOMALY_UNATTRIBUTED)
+      | (1 << ANOMALY_UNEXPECTED));
+  localparam logic [ANOMALY_W-1:0] MALFORMED = ANOMALY_W'(1 << ANOMALY_MALFORMED);
+
+  bit armed;
+  always_ff @(posedge clk) armed <= 1'b1;
+
+  // A report never raises the reservation it releases
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      changed |-> reserved_after <= reserved_prior && reserved_qty_after <= reserved_qty_prior)
+  else $error("szp_exec_chk: report raised a reservation");
+
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      !changed |-> release_notional == '0 && release_qty == '0)
+  else $error("szp_exec_chk: release from a report that changes no order");
+
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      !apply |-> release_notional == '0 && (delta_anomaly & ~MALFORMED) == '0)
+  else $error("szp_exec_chk: ledger change from a malformed or empty slot");
+
+  // A closed order keeps no reservation
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      exec_write_valid && exec_write_closed |-> exec_write_reserved == '0
+      && exec_write_reserved_qty == '0)
+  else $error("szp_exec_chk: closed order keeps a reservation");
+
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      exec_write_valid |-> 32'(exec_write_handle) < NUM_HANDLES)
+  else $error("szp_exec_chk: write out of range");
+
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      free_valid |-> exec_write_valid && exec_write_closed)
+  else $error("szp_exec_chk: free without a closing write");
+
+  // One outcome per report
+  assert property (@(posedge clk) disable iff (rst || !armed) $onehot0(anomaly & OUTCOME))
+  else $error("szp_exec_chk: more than one outcome flagged %b", anomaly);
+
+endmodule
+
+bind szp_exec szp_exec_chk #(
+    .NUM_HANDLES(NUM_HANDLES)
+) u_exec_chk (
+    .clk                    (clk),
+    .rst                    (rst),
+    .changed                (ex[8].valid && ex[8].changed),
+    .reserved_after         (ex[8].row.reserved),
+    .reserved_prior         (ex[8].reserved_prior),
+    .reserved_qty_after     (ex[8].row.reserved_qty),
+    .reserved_qty_prior     (ex[8].reserved_qty_prior),
+    .release_notional       (delta.release_notional),
+    .release_qty            (delta.release_qty),
+    .apply                  (delta.apply),
+    .delta_anomaly          (delta.anomaly),
+    .exec_write_valid       (link.exec_write.valid),
+    .exec_write_handle      (link.exec_write.handle),
+    .exec_write_closed      (link.exec_write.row.closed),
+    .exec_write_reserved    (link.exec_write.row.reserved),
+    .exec_write_reserved_qty(link.exec_write.row.reserved_qty),
+    .free_valid             (link.free_valid),
+    .anomaly                (anomaly)
+);
