@@ -20,7 +20,7 @@ lint-%:
 	@echo "lint: $* build, Verilator"
 	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f rtl/szp_$*.f -f $(SVA_LIST)
 	@echo "lint: $* build, slang"
-	slang --quiet -Wextra -Werror --top $(TOP) -f rtl/szp_$*.f -f $(SVA_LIST)
+	slang --quiet -Wextra -Werror $(SLANG_WAIVERS) --top $(TOP) -f rtl/szp_$*.f -f $(SVA_LIST)
 
 macro-lint-%:
 	@echo "lint: $* build with RAM macros, slang"

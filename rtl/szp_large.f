@@ -1,6 +1,9 @@
 // Large build, with the szp_gate parameter defaults
 rtl/pkg/szp_pkg.sv
 // Unit packages
+rtl/exposure/szp_exposure_pkg.sv
+rtl/lookup/szp_lookup_pkg.sv
+rtl/order/szp_order_pkg.sv
 // Interfaces
 rtl/if/szp_axil_if.sv
 rtl/if/szp_cmd_if.sv
@@ -27,3 +30,34 @@ rtl/ingress/szp_issue.sv
 rtl/egress/szp_decision.sv
 rtl/egress/szp_egress_queue.sv
 rtl/egress/szp_egress.sv
+rtl/lookup/szp_cuckoo_core.sv
+rtl/lookup/szp_lookup_freelist.sv
+rtl/lookup/szp_lookup_instr.sv
+rtl/lookup/szp_lookup_coid.sv
+rtl/lookup/szp_lookup_ai.sv
+rtl/lookup/szp_lookup.sv
+rtl/static/szp_static_tick.sv
+rtl/static/szp_static_collar.sv
+rtl/static/szp_static_notional.sv
+rtl/static/szp_static_reference.sv
+rtl/static/szp_static.sv
+rtl/order/szp_order_notional.sv
+rtl/order/szp_order_free_list.sv
+rtl/order/szp_order_table.sv
+rtl/order/szp_exec.sv
+rtl/exposure/szp_exposure_fill.sv
+rtl/exposure/szp_exposure_view.sv
+rtl/exposure/szp_exposure_net.sv
+rtl/exposure/szp_exposure_exec_math.sv
+rtl/exposure/szp_exposure_order_math.sv
+rtl/exposure/szp_exposure_ledger.sv
+rtl/exposure/szp_exposure_readback.sv
+rtl/exposure/szp_exposure.sv
+rtl/config/szp_config_epoch_counter.sv
+rtl/config/szp_config_epoch.sv
+rtl/config/szp_config_version_select.sv
+rtl/config/szp_config_limit_table.sv
+rtl/config/szp_config_tick_check.sv
+rtl/config/szp_config_stage.sv
+rtl/config/szp_config.sv
+rtl/top/szp_gate.sv

@@ -10,3 +10,8 @@ rtl/sva/szp_issue_chk.sv
 rtl/sva/szp_decision_chk.sv
 rtl/sva/szp_egress_chk.sv
 rtl/sva/szp_egress_queue_chk.sv
+rtl/sva/szp_exposure_chk.sv
+rtl/sva/szp_static_chk.sv
+rtl/sva/szp_config_chk.sv
+rtl/sva/szp_order_table_chk.sv
+rtl/sva/szp_exec_chk.sv

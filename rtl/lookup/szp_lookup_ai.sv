@@ -1,0 +1,548 @@
+// Positions table
+
+module szp_lookup_ai
+  import szp_pkg::*;
+  import szp_lookup_pkg::*;
+#(
+    parameter int unsigned NUM_HANDLES = 65536,
+    localparam int unsigned HANDLE_INDEX_W = $clog2(NUM_HANDLES),
+    localparam int unsigned KEY_W = ACCOUNT_FIELD_W + INSTRUMENT_ID_W,
+    localparam int unsigned VALUE_W = AI_INDEX_W,
+    localparam int unsigned COUNT_W = $clog2(NUM_HANDLES + 1)
+) (
+    input logic clk,
+    input logic rst,
+
+    // Initialization sweep
+    input logic init_valid,
+    input logic [HANDLE_INDEX_W-1:0] init_index,
+
+    // Lanes at S, 0 order and 1 execution
+    input logic [1:0] look_valid,
+    input logic [1:0][KEY_W-1:0] look_key,
+    input logic order_allocates,
+
+    // Fill flag of the execution lane at S+8
+    input logic exe_fill,
+
+    // Lookup results at S+3
+    output logic [1:0] result_hit,
+    output logic [1:0][VALUE_W-1:0] result_index,
+
+    // Capacity verdicts at S+9
+    output reason_e [3:0] verdict,
+    output logic exe_full,
+
+    // Decision and free at L
+    input logic accept,
+    input logic free_valid,
+    input logic [VALUE_W-1:0] free_index,
+    input logic [KEY_W-1:0] free_key,
+
+    // Rows the ledger writes at L
+    output logic [1:0] write_valid,
+    output logic [1:0][VALUE_W-1:0] write_index
+);
+
+  localparam int unsigned ROWS = (NUM_HANDLES / BUCKET_SLOTS > 2) ? NUM_HANDLES / BUCKET_SLOTS : 2;
+  localparam int unsigned LAST = STAGE_LEDGER + 2;
+  localparam int unsigned PLAN = STAGE_VERDICT;
+  localparam int unsigned LEDGER = STAGE_LEDGER;
+  localparam int unsigned ORDER = 0;
+  localparam int unsigned EXEC = 1;
+  localparam int unsigned RESERVE = (NUM_HANDLES >= 1024) ? 64 : NUM_HANDLES / 8;
+
+  // Logical state of a key, as decided at L
+  typedef struct packed {
+    logic valid;
+    logic hit;
+    logic [VALUE_W-1:0] index;
+    logic placed;
+    loc_t loc;
+  } logical_t;
+
+  // Pipeline records, indexed by lane and stage
+  logic [1:0][LAST:1] stage_valid;
+  logic [1:0][LAST:1][KEY_W-1:0] stage_key;
+  logic [LAST:1] stage_allocates;
+  logic [LAST:PLAN] stage_fill;
+  logical_t [1:0][2:1] stage_override;
+  logical_t [1:0][LEDGER:3] stage_logic;
+  track_t [1:0][LAST:3] stage_track;
+  target_t [1:0][LAST:LEDGER] stage_plan;
+  logic [LEDGER:LEDGER] stage_exe_full;
+  logic [1:0][LAST:LEDGER+1][VALUE_W-1:0] stage_value;
+  logic [LAST:LEDGER+1] stage_free;
+
+  // Pending changes sampled at S
+  logical_t [1:0][2:1] pend;
+
+  // Core
+  logic [1:0] core_result_valid;
+  logic [1:0] core_result_hit;
+  logic [1:0][VALUE_W-1:0] core_result_value;
+  track_t [1:0] core_result_track;
+  target_t [1:0] insert_target;
+  logic [1:0][KEY_W-1:0] insert_key;
+  logic [1:0][VALUE_W-1:0] insert_value;
+  target_t remove_target;
+  target_t [3:0] reserve;
+  logic [1:0] busy_valid;
+  row_t [1:0][WAYS-1:0] busy_rows;
+  target_t [1:0] port_next;
+  table_events_t events;
+  logic [STASH_DEPTH-1:0] stash_valid;
+  logic unused_chain_idle;
+  logic [STASH_DEPTH-1:0][VALUE_W-1:0] unused_stash_value;
+  logic [VALUE_W-1:0] unused_move_value;
+  logic unused_chain_read;
+  logic [SIDX_W-1:0] unused_chain_read_sidx;
+
+  // Free list
+  logic [1:0][VALUE_W-1:0] head;
+  logic [1:0] head_valid;
+  logic pop_first;
+  logic pop_second;
+  logic push_valid;
+  logic [COUNT_W-1:0] free_count;
+
+  szp_cuckoo_core #(
+      .KEY_W(KEY_W),
+      .VALUE_W(VALUE_W),
+      .ROWS(ROWS),
+      .LANES(2),
+      .RESERVED(4),
+      .BUSY(2)
+  ) u_core (
+      .clk              (clk),
+      .rst              (rst),
+      .init_valid       (init_valid && 32'(init_index) < ROWS),
+      .init_row         (init_index[$clog2(ROWS)-1:0]),
+      .lane_valid       (look_valid),
+      .lane_key         (look_key),
+      .result_valid     (core_result_valid),
+      .result_hit       (core_result_hit),
+      .result_value     (core_result_value),
+      .result_track     (core_result_track),
+      .insert_target    (insert_target),
+      .insert_key       (insert_key),
+      .insert_value     (insert_value),
+      .remove_target    (remove_target),
+      .reserve          (reserve),
+      .busy_valid       (busy_valid),
+      .busy_rows        (busy_rows),
+      .port_next        (port_next),
+      .chain_enable     (1'b1),
+      .chain_start_allow(1'b1),
+      .chain_block      (1'b0),
+      .events           (events),
+      .stash_valid      (stash_valid),
+      .stash_value      (unused_stash_value),
+      .chain_idle       (unused_chain_idle),
+      .chain_read       (unused_chain_read),
+      .chain_read_sidx  (unused_chain_read_sidx),
+      .move_value       (unused_move_value)
+  );
+
+  szp_lookup_freelist #(
+      .NUM_HANDLES(NUM_HANDLES)
+  ) u_freelist (
+      .clk       (clk),
+      .rst       (rst),
+      .init_valid(init_valid && 32'(init_index) < NUM_HANDLES / 2),
+      .init_row  (init_index[HANDLE_INDEX_W-2:0]),
+      .head      (head),
+      .head_valid(head_valid),
+      .pop_first (pop_first),
+      .pop_second(pop_second),
+      .push_valid(push_valid),
+      .push_index(free_index),
+      .count     (free_count)
+  );
+
+  // Decisions of the slot at L
+  logic ledger_exe_alloc;
+  logic ledger_order_hit;
+  logic [VALUE_W-1:0] ledger_order_index;
+  logic ledger_order_need;
+  logic [VALUE_W-1:0] ledger_order_new_index;
+  logic ledger_free_match;
+  logic ledger_drop;
+  logic ledger_free;
+
+  always_comb begin
+    ledger_exe_alloc = stage_valid[EXEC][LEDGER] && stage_fill[LEDGER]
+        && !stage_logic[EXEC][LEDGER].hit && !stage_exe_full[LEDGER];
+
+    ledger_order_hit = stage_logic[ORDER][LEDGER].hit;
+    ledger_order_index = stage_logic[ORDER][LEDGER].index;
+    if (ledger_exe_alloc && stage_key[EXEC][LEDGER] == stage_key[ORDER][LEDGER]) begin
+      ledger_order_hit   = 1'b1;
+      ledger_order_index = head[0];
+    end
+    ledger_order_need = stage_valid[ORDER][LEDGER] && stage_allocates[LEDGER] && !ledger_order_hit;
+    ledger_order_new_index = ledger_exe_alloc ? head[1] : head[0];
+
+    // A free of the pair that an accepted order keeps is dropped
+    ledger_free_match = stage_valid[EXEC][LEDGER] && free_key == stage_key[EXEC][LEDGER];
+    ledger_drop = stage_valid[ORDER][LEDGER] && stage_allocates[LEDGER]
+        && free_key == stage_key[ORDER][LEDGER];
+    ledger_free = free_valid && ledger_free_match && !(accept && ledger_drop);
+
+    pop_first = ledger_exe_alloc;
+    pop_second = accept && ledger_order_need;
+    push_valid = ledger_free;
+
+    write_valid[ORDER] = stage_valid[ORDER][LEDGER] && (ledger_order_hit
+        || (stage_allocates[LEDGER] && (ledger_exe_alloc ? head_valid[1] : head_valid[0])));
+    write_index[ORDER] = ledger_order_hit ? ledger_order_index : ledger_order_new_index;
+    write_valid[EXEC] = stage_valid[EXEC][LEDGER]
+        && (stage_logic[EXEC][LEDGER].hit || ledger_exe_alloc);
+    write_index[EXEC] = stage_logic[EXEC][LEDGER].hit ? stage_logic[EXEC][LEDGER].index : head[0];
+  end
+
+  // Apply the decisions at L to a record behind it
+  function automatic logical_t follow(input logical_t state, input logic [KEY_W-1:0] key,
+                                      input logic accepted, input logic freed);
+    follow = state;
+    if (ledger_exe_alloc && key == stage_key[EXEC][LEDGER]) begin
+      follow = '{
+          valid: 1'b1,
+          hit: 1'b1,
+          index: head[0],
+          placed: 1'b1,
+          loc:
+          loc_of
+          (
+              stage_plan[EXEC][LEDGER].valid,
+              stage_plan[EXEC][LEDGER].stash,
+              stage_plan[EXEC][LEDGER].way,
+              stage_plan[EXEC][LEDGER].pos,
+              stage_plan[EXEC][LEDGER].sidx
+          )
+      };
+    end
+    if (freed && key == free_key) begin
+      follow.valid = 1'b1;
+      follow.hit   = 1'b0;
+    end
+    if (accepted && ledger_order_need && key == stage_key[ORDER][LEDGER]) begin
+      follow = '{
+          valid: 1'b1,
+          hit: 1'b1,
+          index: ledger_order_new_index,
+          placed: 1'b1,
+          loc:
+          loc_of
+          (
+              stage_plan[ORDER][LEDGER].valid,
+              stage_plan[ORDER][LEDGER].stash,
+              stage_plan[ORDER][LEDGER].way,
+              stage_plan[ORDER][LEDGER].pos,
+              stage_plan[ORDER][LEDGER].sidx
+          )
+      };
+    end
+  endfunction
+
+  // Carry records down the pipeline
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (rst) begin
+        stage_valid[lane] <= '0;
+      end else begin
+        stage_valid[lane] <= {stage_valid[lane][LAST-1:1], look_valid[lane]};
+      end
+      stage_key[lane] <= {stage_key[lane][LAST-1:1], look_key[lane]};
+
+      // Follow decisions before the snapshot is ready
+      stage_override[lane][1] <= follow('0, look_key[lane], accept, ledger_free);
+      stage_override[lane][2] <= follow(
+          stage_override[lane][1], stage_key[lane][1], accept, ledger_free
+      );
+
+      // Follow decisions and table changes afterwards
+      for (int unsigned stage = 3; stage < LEDGER; stage++) begin
+        logical_t current;
+        logical_t next;
+        current = stage_logic[lane][stage];
+        current.placed = 1'b0;
+        next = follow(current, stage_key[lane][stage], accept, ledger_free);
+        stage_logic[lane][stage+1] <= next;
+        stage_track[lane][stage+1] <= track(stage_track[lane][stage], events);
+        if (next.placed) stage_track[lane][stage+1].loc <= next.loc;
+      end
+      for (int unsigned stage = LEDGER; stage < LAST; stage++) begin
+        stage_track[lane][stage+1] <= track(stage_track[lane][stage], events);
+      end
+    end
+
+    // Combine the snapshot at S+2
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      logical_t state;
+      track_t   physical;
+      state = '{
+          valid: 1'b1,
+          hit: core_result_hit[lane],
+          index: core_result_value[lane],
+          placed: 1'b0,
+          loc: LOC_EMPTY
+      };
+      physical = core_result_track[lane];
+      if (pend[lane][2].valid) begin
+        state = pend[lane][2];
+        if (state.placed) physical.loc = state.loc;
+      end
+      result_hit[lane]   <= core_result_valid[lane] && state.hit;
+      result_index[lane] <= state.index;
+
+      // Apply decisions made since S
+      if (stage_override[lane][2].valid) begin
+        state = stage_override[lane][2];
+        if (state.placed) physical.loc = state.loc;
+      end
+      state.placed = 1'b0;
+      state = follow(state, stage_key[lane][2], accept, ledger_free);
+      if (state.placed) physical.loc = state.loc;
+      stage_logic[lane][3] <= state;
+      stage_track[lane][3] <= track(physical, events);
+    end
+
+    stage_allocates <= {stage_allocates[LAST-1:1], order_allocates};
+    stage_fill[PLAN] <= exe_fill;
+    stage_fill[LAST:PLAN+1] <= stage_fill[LAST-1:PLAN];
+  end
+
+  // Sample pending inserts and frees with the RAM read
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      logical_t state;
+      state = '0;
+      for (int unsigned stage = LAST; stage > LEDGER; stage--) begin
+        if (stage_plan[EXEC][stage].valid && stage_key[EXEC][stage] == look_key[lane]) begin
+          state = '{
+              valid: 1'b1,
+              hit: 1'b1,
+              index: stage_value[EXEC][stage],
+              placed: 1'b1,
+              loc:
+              loc_of
+              (
+                stage_plan[EXEC][stage].valid,
+                stage_plan[EXEC][stage].stash,
+                stage_plan[EXEC][stage].way,
+                stage_plan[EXEC][stage].pos,
+                stage_plan[EXEC][stage].sidx
+              )
+          };
+        end
+        if (stage_free[stage] && stage_key[EXEC][stage] == look_key[lane]) begin
+          state.valid = 1'b1;
+          state.hit = 1'b0;
+          state.placed = 1'b0;
+        end
+        if (stage_plan[ORDER][stage].valid && stage_key[ORDER][stage] == look_key[lane]) begin
+          state = '{
+              valid: 1'b1,
+              hit: 1'b1,
+              index: stage_value[ORDER][stage],
+              placed: 1'b1,
+              loc:
+              loc_of
+              (
+                stage_plan[ORDER][stage].valid,
+                stage_plan[ORDER][stage].stash,
+                stage_plan[ORDER][stage].way,
+                stage_plan[ORDER][stage].pos,
+                stage_plan[ORDER][stage].sidx
+              )
+          };
+        end
+      end
+      pend[lane][1] <= state;
+      pend[lane][2] <= pend[lane][1];
+    end
+  end
+
+  // Plan inserts at S+9, execution lane first
+  track_t [1:0] plan_track;
+  logic [1:0][SLOTS-1:0] plan_free;
+  logic [1:0][STASH_DEPTH-1:0] plan_stash;
+  logic [STASH_DEPTH-1:0] plan_claimed;
+  target_t [1:0] plan_target;
+  logic exe_need;
+  logic exe_fits;
+  logic [3:0] order_need;
+  logic ahead_exe_match_exe;
+  logic ahead_exe_match_order;
+  logic ahead_order_match_order;
+  logic own_match;
+  logic ahead_order_need;
+  logic ahead_order_stash;
+
+  function automatic target_t first_target(input logic [SLOTS-1:0] free,
+                                           input logic [STASH_DEPTH-1:0] stash,
+                                           input row_t [WAYS-1:0] rows);
+    first_target = '0;
+    if (|free) begin
+      first_target.valid = 1'b1;
+      for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+        if (free[slot]) begin
+          first_target.way = slot[2];
+          first_target.pos = slot[1:0];
+          first_target.row = rows[slot[2]];
+        end
+      end
+    end else if (|stash) begin
+      first_target.valid = 1'b1;
+      first_target.stash = 1'b1;
+      for (int sidx = STASH_DEPTH - 1; sidx >= 0; sidx--) begin
+        if (stash[sidx]) first_target.sidx = SIDX_W'(sidx);
+      end
+    end
+  endfunction
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      plan_track[lane] = track(stage_track[lane][PLAN], events);
+      plan_free[lane]  = ~plan_track[lane].occ;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        for (int unsigned stage = LEDGER; stage < LAST; stage++) begin
+          for (int unsigned other = 0; other < 2; other++) begin
+            if (target_hits(
+                    stage_plan[other][stage], slot[2], slot[1:0], plan_track[lane].rows[slot[2]]
+                )) begin
+              plan_free[lane][slot] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    plan_claimed = '0;
+    for (int unsigned stage = LEDGER; stage <= LAST; stage++) begin
+      for (int unsigned other = 0; other < 2; other++) begin
+        if (stage_plan[other][stage].valid && stage_plan[other][stage].stash) begin
+          plan_claimed[stage_plan[other][stage].sidx] = 1'b1;
+        end
+      end
+    end
+    plan_stash[EXEC] = ~stash_valid & ~plan_claimed;
+
+    // Records one ahead
+    ahead_exe_match_exe = stage_valid[EXEC][LEDGER]
+        && stage_key[EXEC][LEDGER] == stage_key[EXEC][PLAN];
+    ahead_exe_match_order = stage_valid[EXEC][LEDGER]
+        && stage_key[EXEC][LEDGER] == stage_key[ORDER][PLAN];
+    ahead_order_match_order = stage_valid[ORDER][LEDGER]
+        && stage_key[ORDER][LEDGER] == stage_key[ORDER][PLAN];
+    ahead_order_need = ledger_order_need;
+    ahead_order_stash = stage_plan[ORDER][LEDGER].valid && stage_plan[ORDER][LEDGER].stash;
+
+    // Execution lane, assuming the order one ahead is accepted
+    exe_need = stage_valid[EXEC][PLAN] && stage_fill[PLAN]
+        && ((!stage_logic[EXEC][PLAN].hit && !(ledger_exe_alloc && ahead_exe_match_exe))
+        || ahead_exe_match_exe);
+    plan_target[EXEC] = first_target(plan_free[EXEC], plan_stash[EXEC], plan_track[EXEC].rows);
+    exe_fits = plan_target[EXEC].valid
+        && 32'(free_count) >= 1 + 32'(ledger_exe_alloc) + 32'(ahead_order_need);
+    exe_full = exe_need && !exe_fits;
+    plan_target[EXEC].valid = plan_target[EXEC].valid && exe_need && !exe_full;
+
+    // Order lane, after the execution lane's plan
+    if (plan_target[EXEC].valid && !plan_target[EXEC].stash) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (slot_of(plan_target[EXEC].way, plan_target[EXEC].pos) == slot) begin
+          plan_free[ORDER][slot] = 1'b0;
+        end
+      end
+    end
+    plan_stash[ORDER] = plan_stash[EXEC];
+    if (plan_target[EXEC].valid && plan_target[EXEC].stash) begin
+      plan_stash[ORDER][plan_target[EXEC].sidx] = 1'b0;
+    end
+    plan_target[ORDER] = first_target(plan_free[ORDER], plan_stash[ORDER], plan_track[ORDER].rows);
+    if (!plan_target[ORDER].valid && ahead_order_stash) begin
+      // Take the entry of the order one ahead, which is free only if that order is rejected
+      plan_target[ORDER].valid = 1'b1;
+      plan_target[ORDER].stash = 1'b1;
+      plan_target[ORDER].sidx  = stage_plan[ORDER][LEDGER].sidx;
+    end
+
+    own_match = stage_valid[EXEC][PLAN] && stage_fill[PLAN]
+        && stage_key[EXEC][PLAN] == stage_key[ORDER][PLAN];
+    for (int unsigned combination = 0; combination < 4; combination++) begin
+      logic ahead_accepted;
+      logic counted;
+      logic fits;
+      ahead_accepted = combination[0];
+      order_need[combination] = stage_valid[ORDER][PLAN] && stage_allocates[PLAN]
+          && !(own_match && !exe_full)
+          && ((!stage_logic[ORDER][PLAN].hit && !(ledger_exe_alloc && ahead_exe_match_order)
+          && !(ahead_accepted && ahead_order_need && ahead_order_match_order))
+          || ahead_exe_match_order);
+      counted = 32'(free_count) > RESERVE + 32'(ledger_exe_alloc)
+          + 32'(ahead_accepted && ahead_order_need) + 32'(plan_target[EXEC].valid);
+      fits = (|plan_free[ORDER]) || (|plan_stash[ORDER]) || (!ahead_accepted && ahead_order_stash);
+      verdict[combination] = (order_need[combination] && !(counted && fits))
+          ? REASON_CAPACITY_POSITIONS : REASON_NONE;
+    end
+    plan_target[ORDER].valid = plan_target[ORDER].valid && (|order_need);
+  end
+
+  // Keep plans and allocations
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stage_plan <= '0;
+      stage_free <= '0;
+    end else begin
+      stage_plan[EXEC][LEDGER] <= plan_target[EXEC];
+      stage_plan[ORDER][LEDGER] <= plan_target[ORDER];
+      stage_plan[EXEC][LEDGER+1] <= stage_plan[EXEC][LEDGER];
+      stage_plan[EXEC][LEDGER+1].valid <= ledger_exe_alloc && !ledger_free;
+      stage_plan[ORDER][LEDGER+1] <= stage_plan[ORDER][LEDGER];
+      stage_plan[ORDER][LEDGER+1].valid <= accept && ledger_order_need;
+      stage_plan[EXEC][LAST] <= stage_plan[EXEC][LAST-1];
+      stage_plan[ORDER][LAST] <= stage_plan[ORDER][LAST-1];
+      stage_free[LEDGER+1] <= ledger_free && !ledger_exe_alloc;
+      stage_free[LAST] <= stage_free[LAST-1];
+    end
+    stage_exe_full[LEDGER] <= exe_full;
+    stage_value[EXEC][LEDGER+1] <= head[0];
+    stage_value[ORDER][LEDGER+1] <= ledger_order_new_index;
+    stage_value[EXEC][LAST] <= stage_value[EXEC][LAST-1];
+    stage_value[ORDER][LAST] <= stage_value[ORDER][LAST-1];
+  end
+
+  // Write inserts and the free at L+2
+  always_comb begin
+    insert_target[EXEC] = stage_plan[EXEC][LAST];
+    insert_key[EXEC] = stage_key[EXEC][LAST];
+    insert_value[EXEC] = stage_value[EXEC][LAST];
+    insert_target[ORDER] = stage_plan[ORDER][LAST];
+    insert_key[ORDER] = stage_key[ORDER][LAST];
+    insert_value[ORDER] = stage_value[ORDER][LAST];
+
+    remove_target = '0;
+    if (stage_free[LAST] && stage_track[EXEC][LAST].loc.kind != LOC_NONE) begin
+      remove_target.valid = 1'b1;
+      remove_target.stash = stage_track[EXEC][LAST].loc.kind == LOC_STASH;
+      remove_target.way   = stage_track[EXEC][LAST].loc.way;
+      remove_target.pos   = stage_track[EXEC][LAST].loc.pos;
+      remove_target.row   = stage_track[EXEC][LAST].rows[stage_track[EXEC][LAST].loc.way];
+      remove_target.sidx  = stage_track[EXEC][LAST].loc.sidx;
+    end
+  end
+
+  // Tell the chain what to leave alone
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      reserve[2*lane]   = stage_plan[lane][LEDGER];
+      reserve[2*lane+1] = stage_plan[lane][LEDGER+1];
+      busy_valid[lane]  = stage_valid[lane][PLAN];
+      busy_rows[lane]   = stage_track[lane][PLAN].rows;
+      port_next[lane]   = stage_plan[lane][LEDGER+1];
+    end
+  end
+
+endmodule

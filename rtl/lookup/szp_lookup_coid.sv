@@ -1,0 +1,532 @@
+// Client order ID table
+
+module szp_lookup_coid
+  import szp_pkg::*;
+  import szp_lookup_pkg::*;
+#(
+    parameter int unsigned NUM_HANDLES = 65536,
+    localparam int unsigned HANDLE_INDEX_W = $clog2(NUM_HANDLES),
+    localparam int unsigned KEY_W = SESSION_W + COID_W,
+    localparam int unsigned VALUE_W = HANDLE_W + GEN_W
+) (
+    input logic clk,
+    input logic rst,
+
+    // Initialization sweep
+    input logic init_valid,
+    input logic [HANDLE_INDEX_W-1:0] init_index,
+
+    // Order lane at S
+    input logic look_valid,
+    input logic look_new,
+    input logic [KEY_W-1:0] look_key,
+
+    // Lookup result at S+3
+    output logic result_hit,
+    output logic [VALUE_W-1:0] result_value,
+
+    // Capacity verdict at S+9
+    output reason_e [3:0] verdict,
+
+    // Decision and new handle at L
+    input logic accept,
+    input logic [VALUE_W-1:0] accept_value,
+
+    // Delete of a terminal order at L
+    input logic delete_valid,
+    input logic [VALUE_W-1:0] delete_value
+);
+
+  localparam int unsigned ROWS = (NUM_HANDLES / BUCKET_SLOTS > 2) ? NUM_HANDLES / BUCKET_SLOTS : 2;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned LAST = STAGE_LEDGER + 2;
+  localparam int unsigned PLAN = STAGE_VERDICT;
+  localparam int unsigned QUEUE_DEPTH = 8;
+
+  typedef struct packed {
+    logic valid;
+    logic [GEN_W-1:0] generation;
+    logic way;
+    logic [ROW_W-1:0] row;
+    logic [1:0] pos;
+  } location_t;
+
+  // Pipeline records, indexed by stage
+  logic [LAST:1] stage_valid;
+  logic [LAST:1] stage_new;
+  logic [LAST:1][KEY_W-1:0] stage_key;
+  track_t [LAST:3] stage_track;
+  logic [LAST:3][VALUE_W-1:0] stage_found;
+  target_t [LAST:PLAN+1] stage_plan;
+  logic [LAST:PLAN+1] stage_inplace;
+  logic [LAST:STAGE_LEDGER+1][VALUE_W-1:0] stage_value;
+
+  // Pending state sampled at S
+  logic [2:1] pend_hit;
+  logic [2:1][VALUE_W-1:0] pend_value;
+  loc_t [2:1] pend_loc;
+  logic [2:1][1:0] pend_delete_valid;
+  logic [2:1][1:0][VALUE_W-1:0] pend_delete_value;
+
+  // Core
+  logic core_result_valid;
+  logic core_result_hit;
+  logic [VALUE_W-1:0] core_result_value;
+  track_t core_result_track;
+  target_t [1:0] insert_target;
+  logic [1:0][KEY_W-1:0] insert_key;
+  logic [1:0][VALUE_W-1:0] insert_value;
+  target_t remove_target;
+  target_t [3:0] reserve;
+  logic busy_valid;
+  row_t [WAYS-1:0] busy_rows;
+  target_t [1:0] port_next;
+  logic chain_block;
+  logic chain_start_allow;
+  logic chain_read;
+  logic [SIDX_W-1:0] chain_read_sidx;
+  logic chain_check;
+  logic [HANDLE_INDEX_W-1:0] chain_check_index;
+  logic [GEN_W-1:0] chain_check_generation;
+  logic move_location_ok;
+  table_events_t events;
+  logic [STASH_DEPTH-1:0] stash_valid;
+  logic [STASH_DEPTH-1:0][VALUE_W-1:0] stash_value;
+  logic unused_chain_idle;
+  logic [VALUE_W-1:0] move_value;
+  logic unused_move_value;
+
+  // Delete pipeline
+  logic delete_request;
+  logic [VALUE_W-1:0] delete_request_value;
+  logic delete_resolve;
+  logic [VALUE_W-1:0] delete_resolve_value;
+
+  // Location table
+  logic location_read;
+  logic [HANDLE_INDEX_W-1:0] location_read_index;
+  location_t location_data;
+  logic location_write;
+  logic [HANDLE_INDEX_W-1:0] location_write_index;
+  location_t location_write_data;
+  logic location_last_valid;
+  logic [HANDLE_INDEX_W-1:0] location_last_index;
+  location_t location_last_data;
+
+  // Invalidations of overwritten stale entries
+  logic [QUEUE_DEPTH-1:0] queue_valid;
+  logic [QUEUE_DEPTH-1:0][HANDLE_INDEX_W-1:0] queue_index;
+  logic [QUEUE_DEPTH-1:0][GEN_W-1:0] queue_generation;
+  logic queue_push;
+  logic [HANDLE_INDEX_W-1:0] queue_push_index;
+  logic [GEN_W-1:0] queue_push_generation;
+  logic queue_read;
+  logic queue_check;
+  logic queue_pop;
+  logic [$clog2(QUEUE_DEPTH)-1:0] queue_head;
+  logic [$clog2(QUEUE_DEPTH)-1:0] queue_check_slot;
+  logic queue_location_valid;
+  logic [GEN_W-1:0] queue_location_generation;
+
+  szp_cuckoo_core #(
+      .KEY_W(KEY_W),
+      .VALUE_W(VALUE_W),
+      .ROWS(ROWS),
+      .LANES(1),
+      .RESERVED(4),
+      .BUSY(1)
+  ) u_core (
+      .clk              (clk),
+      .rst              (rst),
+      .init_valid       (init_valid && 32'(init_index) < ROWS),
+      .init_row         (init_index[ROW_W-1:0]),
+      .lane_valid       (look_valid),
+      .lane_key         (look_key),
+      .result_valid     (core_result_valid),
+      .result_hit       (core_result_hit),
+      .result_value     (core_result_value),
+      .result_track     (core_result_track),
+      .insert_target    (insert_target),
+      .insert_key       (insert_key),
+      .insert_value     (insert_value),
+      .remove_target    (remove_target),
+      .reserve          (reserve),
+      .busy_valid       (busy_valid),
+      .busy_rows        (busy_rows),
+      .port_next        (port_next),
+      .chain_enable     (1'b1),
+      .chain_start_allow(chain_start_allow),
+      .chain_block      (chain_block),
+      .events           (events),
+      .stash_valid      (stash_valid),
+      .stash_value      (stash_value),
+      .chain_idle       (unused_chain_idle),
+      .chain_read       (chain_read),
+      .chain_read_sidx  (chain_read_sidx),
+      .move_value       (move_value)
+  );
+
+  szp_ram_1r1w #(
+      .DEPTH(NUM_HANDLES),
+      .WIDTH($bits(location_t))
+  ) u_location (
+      .clk    (clk),
+      .rd_en  (location_read),
+      .rd_addr(location_read_index),
+      .rd_data(location_data),
+      .wr_en  (location_write),
+      .wr_addr(location_write_index),
+      .wr_data(location_write_data)
+  );
+
+  // High handle bits stay clear in builds with fewer handles
+  assign unused_move_value = ^move_value;
+
+  // Carry records down the pipeline
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[LAST-1:1], look_valid};
+    end
+    stage_new <= {stage_new[LAST-1:1], look_new};
+    stage_key <= {stage_key[LAST-1:1], look_key};
+  end
+
+  // Sample pending inserts and deletes with the RAM read
+  always_ff @(posedge clk) begin
+    pend_hit[1]   <= 1'b0;
+    pend_value[1] <= '0;
+    pend_loc[1]   <= LOC_EMPTY;
+    for (int unsigned stage = LAST; stage >= STAGE_LEDGER + 1; stage--) begin
+      if (stage_plan[stage].valid && stage_key[stage] == look_key) begin
+        pend_hit[1] <= 1'b1;
+        pend_value[1] <= stage_value[stage];
+        pend_loc[1] <= loc_of(
+            stage_plan[stage].valid,
+            stage_plan[stage].stash,
+            stage_plan[stage].way,
+            stage_plan[stage].pos,
+            stage_plan[stage].sidx
+        );
+      end
+    end
+    // A delete that is still reading the location table is confirmed one cycle later
+    pend_delete_valid[1] <= {delete_request, delete_resolve && remove_target.valid};
+    pend_delete_value[1] <= {delete_request_value, delete_resolve_value};
+    pend_hit[2] <= pend_hit[1];
+    pend_value[2] <= pend_value[1];
+    pend_loc[2] <= pend_loc[1];
+    pend_delete_valid[2][0] <= pend_delete_valid[1][0];
+    pend_delete_valid[2][1] <= pend_delete_valid[1][1] && delete_resolve && remove_target.valid;
+    pend_delete_value[2] <= pend_delete_value[1];
+  end
+
+  // Plan the insert at S+9
+  track_t plan_track;
+  logic [SLOTS-1:0] plan_free;
+  logic [STASH_DEPTH-1:0] plan_claimed;
+  logic [STASH_DEPTH-1:0] plan_stash;
+  logic plan_inplace;
+  target_t plan_target;
+  logic plan_need;
+
+  always_comb begin
+    plan_track = track(stage_track[PLAN], events);
+    plan_need = stage_valid[PLAN] && stage_new[PLAN];
+    plan_inplace = plan_track.loc.kind != LOC_NONE;
+
+    // Skip positions that records ahead will write
+    plan_free = ~plan_track.occ;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned stage = PLAN + 1; stage <= LAST; stage++) begin
+        if (target_hits(stage_plan[stage], slot[2], slot[1:0], plan_track.rows[slot[2]])) begin
+          plan_free[slot] = 1'b0;
+        end
+      end
+    end
+
+    plan_claimed = '0;
+    for (int unsigned stage = PLAN + 1; stage <= LAST; stage++) begin
+      if (stage_plan[stage].valid && stage_plan[stage].stash) begin
+        plan_claimed[stage_plan[stage].sidx] = 1'b1;
+      end
+    end
+    plan_stash  = ~stash_valid & ~plan_claimed;
+
+    plan_target = '0;
+    if (plan_inplace) begin
+      plan_target.valid = 1'b1;
+      plan_target.stash = plan_track.loc.kind == LOC_STASH;
+      plan_target.way   = plan_track.loc.way;
+      plan_target.pos   = plan_track.loc.pos;
+      plan_target.row   = plan_track.rows[plan_track.loc.way];
+      plan_target.sidx  = plan_track.loc.sidx;
+    end else if (|plan_free) begin
+      plan_target.valid = 1'b1;
+      for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+        if (plan_free[slot]) begin
+          plan_target.way = slot[2];
+          plan_target.pos = slot[1:0];
+          plan_target.row = plan_track.rows[slot[2]];
+        end
+      end
+    end else if (|plan_stash) begin
+      plan_target.valid = 1'b1;
+      plan_target.stash = 1'b1;
+      for (int sidx = STASH_DEPTH - 1; sidx >= 0; sidx--) begin
+        if (plan_stash[sidx]) plan_target.sidx = SIDX_W'(sidx);
+      end
+    end else if (stage_plan[PLAN+1].valid && stage_plan[PLAN+1].stash) begin
+      // Take the entry of the order one ahead, which is free only if that order is rejected
+      plan_target.valid = 1'b1;
+      plan_target.stash = 1'b1;
+      plan_target.sidx  = stage_plan[PLAN+1].sidx;
+    end
+    plan_target.valid = plan_target.valid && plan_need;
+
+    // Verdict per accept combination
+    for (int unsigned combination = 0; combination < 4; combination++) begin
+      logic fits;
+      fits = plan_inplace || (|plan_free) || (|plan_stash)
+          || (combination[0] == 1'b0 && stage_plan[PLAN+1].valid && stage_plan[PLAN+1].stash);
+      verdict[combination] = (plan_need && !fits) ? REASON_CAPACITY_COID : REASON_NONE;
+    end
+  end
+
+  // Combine the snapshot at S+2, then follow table changes
+  always_ff @(posedge clk) begin
+    logic hit;
+    logic [VALUE_W-1:0] value;
+    track_t state;
+    hit   = pend_hit[2] || core_result_hit;
+    value = pend_hit[2] ? pend_value[2] : core_result_value;
+    state = core_result_track;
+    if (pend_hit[2]) state.loc = pend_loc[2];
+    for (int unsigned index = 0; index < 2; index++) begin
+      if (pend_delete_valid[2][index] && pend_delete_value[2][index] == value) hit = 1'b0;
+    end
+    result_hit <= core_result_valid && hit;
+    result_value <= value;
+    stage_found <= {stage_found[LAST-1:3], value};
+    stage_track[3] <= track(state, events);
+    for (int unsigned stage = 3; stage < LAST; stage++) begin
+      stage_track[stage+1] <= track(stage_track[stage], events);
+    end
+
+    // Keep plans of accepted orders
+    if (rst) begin
+      stage_plan <= '0;
+    end else begin
+      stage_plan[PLAN+1] <= plan_target;
+      stage_plan[STAGE_LEDGER+1] <= stage_plan[STAGE_LEDGER];
+      stage_plan[STAGE_LEDGER+1].valid <= stage_plan[STAGE_LEDGER].valid && accept;
+      stage_plan[LAST] <= stage_plan[LAST-1];
+    end
+    stage_inplace <= {stage_inplace[LAST-1:PLAN+1], plan_inplace};
+    stage_value   <= {stage_value[LAST-1], accept_value};
+  end
+
+  // Insert at L+2
+  always_comb begin
+    insert_target = '0;
+    insert_key = '0;
+    insert_value = '0;
+    insert_target[0] = stage_plan[LAST];
+    insert_key[0] = stage_key[LAST];
+    insert_value[0] = stage_value[LAST];
+  end
+
+  // Resolve a delete through the location table at L+2
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      delete_request <= 1'b0;
+      delete_resolve <= 1'b0;
+      location_last_valid <= 1'b0;
+    end else begin
+      delete_request <= delete_valid;
+      delete_resolve <= delete_request;
+      location_last_valid <= location_write;
+    end
+    delete_request_value <= delete_value;
+    delete_resolve_value <= delete_request_value;
+    location_last_index  <= location_write_index;
+    location_last_data   <= location_write_data;
+  end
+
+  // Share the location read port with queued invalidations
+  always_comb begin
+    queue_head = '0;
+    for (int slot = QUEUE_DEPTH - 1; slot >= 0; slot--) begin
+      if (queue_valid[slot]) queue_head = ($clog2(QUEUE_DEPTH))'(slot);
+    end
+    queue_read = !delete_request && !queue_check && (|queue_valid);
+    chain_start_allow = !delete_request && !queue_check && !(|queue_valid);
+    location_read = delete_request || queue_read || chain_read;
+    location_read_index = queue_index[queue_head];
+    if (delete_request) location_read_index = delete_request_value[GEN_W+:HANDLE_INDEX_W];
+    if (chain_read) location_read_index = stash_value[chain_read_sidx][GEN_W+:HANDLE_INDEX_W];
+  end
+
+  // A chain move keeps the location only for the latest generation of its handle
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      chain_check <= 1'b0;
+      move_location_ok <= 1'b0;
+    end else begin
+      logic current_valid;
+      logic [GEN_W-1:0] current_generation;
+      chain_check <= chain_read;
+      current_valid = location_data.valid;
+      current_generation = location_data.generation;
+      if (location_last_valid && location_last_index == chain_check_index) begin
+        current_valid = location_last_data.valid;
+        current_generation = location_last_data.generation;
+      end
+      move_location_ok <= chain_check && current_valid
+          && current_generation == chain_check_generation
+          && !(location_write && location_write_index == chain_check_index);
+    end
+    chain_check_index <= stash_value[chain_read_sidx][GEN_W+:HANDLE_INDEX_W];
+    chain_check_generation <= stash_value[chain_read_sidx][GEN_W-1:0];
+  end
+
+  location_t resolve_location;
+  always_comb begin
+    resolve_location = location_data;
+    if (location_last_valid
+        && location_last_index == delete_resolve_value[GEN_W+:HANDLE_INDEX_W]) begin
+      resolve_location = location_last_data;
+    end
+    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (queue_valid[slot] && queue_index[slot] == delete_resolve_value[GEN_W+:HANDLE_INDEX_W]
+          && queue_generation[slot] == delete_resolve_value[GEN_W-1:0]) begin
+        resolve_location.valid = 1'b0;
+      end
+    end
+
+    remove_target = '0;
+    if (delete_resolve && resolve_location.valid
+        && resolve_location.generation == delete_resolve_value[GEN_W-1:0]) begin
+      remove_target.valid = 1'b1;
+      remove_target.way   = resolve_location.way;
+      remove_target.pos   = resolve_location.pos;
+      remove_target.row   = row_t'(resolve_location.row);
+      for (int sidx = STASH_DEPTH - 1; sidx >= 0; sidx--) begin
+        if (stash_valid[sidx] && stash_value[sidx] == delete_resolve_value) begin
+          remove_target = '0;
+          remove_target.valid = 1'b1;
+          remove_target.stash = 1'b1;
+          remove_target.sidx = SIDX_W'(sidx);
+        end
+      end
+    end
+  end
+
+  // Queue an invalidation when an insert overwrites a stale entry that is still present
+  always_comb begin
+    queue_push = stage_plan[LAST].valid && stage_inplace[LAST]
+        && stage_track[LAST].loc.kind != LOC_NONE
+        && !(remove_target.valid && remove_target.stash == stage_plan[LAST].stash
+        && remove_target.way == stage_plan[LAST].way && remove_target.pos == stage_plan[LAST].pos
+        && remove_target.row == stage_plan[LAST].row
+        && remove_target.sidx == stage_plan[LAST].sidx);
+    queue_push_index = stage_found[LAST][GEN_W+:HANDLE_INDEX_W];
+    queue_push_generation = stage_found[LAST][GEN_W-1:0];
+    if (queue_push_index == insert_value[0][GEN_W+:HANDLE_INDEX_W]) queue_push = 1'b0;
+  end
+
+  // Write the location table
+  always_comb begin
+    location_write = 1'b0;
+    location_write_index = '0;
+    location_write_data = '0;
+
+    // Check a queued invalidation against the generation it read
+    queue_location_valid = location_data.valid;
+    queue_location_generation = location_data.generation;
+    if (location_last_valid && location_last_index == queue_index[queue_check_slot]) begin
+      queue_location_valid = location_last_data.valid;
+      queue_location_generation = location_last_data.generation;
+    end
+    queue_pop = 1'b0;
+
+    if (init_valid) begin
+      location_write = 1'b1;
+      location_write_index = init_index;
+    end else if (insert_target[0].valid) begin
+      // Record the generation of every insert, also into the stash, so a late delete is ignored
+      location_write = 1'b1;
+      location_write_index = insert_value[0][GEN_W+:HANDLE_INDEX_W];
+      location_write_data = '{
+          valid: 1'b1,
+          generation: insert_value[0][GEN_W-1:0],
+          way: insert_target[0].way,
+          row: insert_target[0].row[ROW_W-1:0],
+          pos: insert_target[0].pos
+      };
+    end else if (events.move.valid && move_location_ok) begin
+      location_write = 1'b1;
+      location_write_index = move_value[GEN_W+:HANDLE_INDEX_W];
+      location_write_data = '{
+          valid: 1'b1,
+          generation: move_value[GEN_W-1:0],
+          way: events.move.way,
+          row: events.move.row[ROW_W-1:0],
+          pos: events.move.pos
+      };
+    end else if (queue_check) begin
+      queue_pop = 1'b1;
+      if (queue_location_valid
+          && queue_location_generation == queue_generation[queue_check_slot]) begin
+        location_write = 1'b1;
+        location_write_index = queue_index[queue_check_slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      queue_valid <= '0;
+      queue_check <= 1'b0;
+    end else begin
+      logic [QUEUE_DEPTH-1:0] next_valid;
+      logic placed;
+      next_valid = queue_valid;
+      if (queue_pop) next_valid[queue_check_slot] = 1'b0;
+      queue_check <= queue_read;
+      if (queue_read) queue_check_slot <= queue_head;
+      placed = 1'b0;
+      for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        if (queue_push && !placed && !next_valid[slot]
+            && !(queue_check && 32'(queue_check_slot) == slot)) begin
+          next_valid[slot] = 1'b1;
+          queue_index[slot] <= queue_push_index;
+          queue_generation[slot] <= queue_push_generation;
+          placed = 1'b1;
+        end
+      end
+      queue_valid <= next_valid;
+    end
+  end
+
+  // Tell the chain what to leave alone
+  always_comb begin
+    reserve = '0;
+    reserve[0] = '0;
+    if (stage_valid[PLAN] && stage_new[PLAN] && plan_track.loc.kind == LOC_STASH) begin
+      reserve[0].valid = 1'b1;
+      reserve[0].stash = 1'b1;
+      reserve[0].sidx  = plan_track.loc.sidx;
+    end
+    for (int unsigned stage = PLAN + 1; stage <= LAST; stage++) begin
+      reserve[stage-PLAN] = stage_plan[stage];
+    end
+    busy_valid = stage_valid[PLAN] && stage_new[PLAN];
+    busy_rows = plan_track.rows;
+    port_next = '0;
+    port_next[0] = stage_plan[LAST-1];
+    chain_block = stage_plan[LAST-1].valid || (|queue_valid);
+  end
+
+endmodule
