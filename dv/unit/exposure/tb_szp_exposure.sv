@@ -70,6 +70,7 @@ module tb_szp_exposure #(
   int malformed_chance = 3;
   bit wide_values = 0;
   bit stepping = 0;
+  bit idle_noise = 0;
   int trace_id = -1;
 
   // Limits the testbench table holds
@@ -266,9 +267,27 @@ module tb_szp_exposure #(
     end else begin
       s = slots::empty();
     end
+    if (idle_noise) add_idle_noise(s);
     s.id = next_id++;
     s.cycle = cycle + 1;
     return s;
+  endfunction
+
+  // Fill the fields of idle lanes with another record's values, as the slot bus may hold them
+  function automatic void add_idle_noise(ref slot_t s);
+    if (!s.ord_valid && !s.rb_valid) begin
+      s.ord_account = pick(account_space);
+      s.ord_instrument = INSTRUMENT_BASE + pick(pair_space);
+      s.sell = chance(50);
+    end
+    if (!s.exe_valid) begin
+      s.exe_account = pick(account_space);
+      s.exe_instrument = INSTRUMENT_BASE + pick(pair_space);
+      s.exe_type = chance(50) ? EXEC_FILL : EXEC_PARTIAL_FILL;
+      s.exe_sell = chance(50);
+      s.fill_qty = 1 + pick(500);
+      s.fill_price = PRICE_W'(1 + pick(5000));
+    end
   endfunction
 
   // Expected verdicts for every accept combination of the two slots ahead
@@ -589,6 +608,14 @@ module tb_szp_exposure #(
       locate(int'(s.rb_index), int'(s.rb_key), s.ord_hit_snapshot, s.ord_index_snapshot);
     else locate(s.ord_account, s.ord_instrument, s.ord_hit_snapshot, s.ord_index_snapshot);
     locate(s.exe_account, s.exe_instrument, s.exe_hit_snapshot, s.exe_index_snapshot);
+    if (idle_noise && !s.ord_valid && !s.rb_valid) begin
+      s.ord_hit_snapshot = 0;
+      s.snapshot_lookup  = 1;
+    end
+    if (idle_noise && !s.exe_valid) begin
+      s.exe_hit_snapshot = 0;
+      s.snapshot_lookup  = 1;
+    end
     pipe[0] = s;
     drive();
     cycle++;

@@ -282,6 +282,70 @@ task automatic test_full();
   read_all();
 endtask
 
+// Sparse records whose idle neighbours carry stale fields and miss in the lookup
+task automatic test_idle_fields();
+  localparam int I = INSTRUMENT_BASE;
+  limits_t lim;
+  slot_t   s;
+  idle_noise = 1;
+  account_space = 4;
+  pair_space = 2;
+  for (int a = 0; a < 4; a++) limits_table[a] = open_limits();
+  max_long_table[I] = '1;
+  max_short_table[I] = '1;
+  max_long_table[I+1] = 100;
+  max_short_table[I+1] = 80;
+
+  // Position limits after a fill
+  add(slots::order_slot("idle_position_setup", 1, I + 1, 0, 60000, 60), 12);
+  s = slots::fill_slot(1, I + 1, 0, 60, 1000);
+  s.release_amount = 60000;
+  s.release_qty = 60;
+  add(s, 12);
+  add(slots::order_slot("idle_position_fits", 1, I + 1, 0, 40000, 40), 12);
+  add(slots::order_slot("idle_position_long", 1, I + 1, 0, 1000, 1), 12);
+  add(slots::order_slot("idle_position_short_fits", 1, I + 1, 1, 140000, 140), 12);
+
+  // Net long after a partial fill
+  lim = open_limits();
+  lim.net_long = 150000;
+  limits_table[2] = lim;
+  add(slots::order_slot("idle_net_setup", 2, I, 0, 100000, 100), 12);
+  s = slots::fill_slot(2, I, 0, 50, 1000);
+  s.exe_type = EXEC_PARTIAL_FILL;
+  s.release_amount = 50000;
+  s.release_qty = 50;
+  add(s, 12);
+  add(slots::order_slot("idle_net_fits", 2, I, 0, 50000, 50), 12);
+  add(slots::order_slot("idle_net_long", 2, I, 0, 100, 1), 12);
+
+  // Gross after a fill
+  lim = open_limits();
+  lim.gross = 100000;
+  limits_table[3] = lim;
+  add(slots::fill_slot(3, I, 0, 60, 1000), 12);
+  add(slots::order_slot("idle_gross_fits", 3, I + 1, 1, 40000, 40), 12);
+  add(slots::order_slot("idle_gross_over", 3, I + 1, 0, 100, 1), 12);
+  play();
+
+  expect_outcome("idle_position_setup", 1, REASON_NONE);
+  expect_outcome("idle_position_fits", 1, REASON_NONE);
+  expect_outcome("idle_position_long", 0, REASON_POSITION_LONG_LIMIT);
+  expect_outcome("idle_position_short_fits", 1, REASON_NONE);
+  expect_outcome("idle_net_setup", 1, REASON_NONE);
+  expect_outcome("idle_net_fits", 1, REASON_NONE);
+  expect_outcome("idle_net_long", 0, REASON_NET_LONG_LIMIT);
+  expect_outcome("idle_gross_fits", 1, REASON_NONE);
+  expect_outcome("idle_gross_over", 0, REASON_GROSS_LIMIT);
+  read_all();
+
+  // Sparse random traffic
+  exec_chance = 30;
+  order_chance = 30;
+  random_limits(96'd40000);
+  random_phase(2, 3000);
+endtask
+
 // Random traffic with quiet spells for readback
 task automatic random_phase(int rounds, int length);
   for (int round = 0; round < rounds; round++) begin
@@ -332,6 +396,7 @@ task automatic run_test();
     "exposure_net_reduce": test_net_reduce();
     "exposure_realloc": test_realloc();
     "exposure_full": test_full();
+    "exposure_idle_fields": test_idle_fields();
     "exposure_reset": begin
       slot_t s;
       account_space = 3;

@@ -1,0 +1,120 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written by reviewers who had no part
+in it. They worked concrete cases through it and reported the faults below,
+each with the case that fails. A second review of the revised plan added the
+cases marked R. The table gives the fix, or the reason for none, and the test
+or run that covers the case. Tests named here are in ``dv/tests.list`` and run
+in ``make test``. Where a row says a test is not written, nothing covers the
+case yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A valid record and a short malformed record completed one cycle apart fell in one slot, and their rejects overlapped on ``m_rsp``.
+     - critical
+     - The framer accepts a completing beat only 6 or more cycles after the stream's previous completion.
+     - ``framer_length``, ``framing_errors``
+   * - DR-2
+     - The ownership summary was written without a read, so allocating one handle cleared the live bit of its neighbour and an account kill missed that order.
+     - critical
+     - Summary split into order-lane and execution-lane halves, read early and forwarded, with a sweep port.
+     - Not built. The kill unit and the summary are not in this release.
+   * - DR-3
+     - COID deletes needed a bucket search in a free slot, and at full load the backlog grew until stale entries filled the table.
+     - major
+     - Each slot position is its own RAM and a location table gives every live key's place, so a delete is one read and one write.
+     - ``coid_churn_200k`` (one session), lookup unit tests
+   * - DR-4
+     - A fill for an order cancelled long before arrived after its handle was reused and was dropped as unknown, so it never reached the position.
+     - critical
+     - A report must match handle, generation, COID, account, instrument and session. An unmatched fill still reaches the position of the pair it names and is flagged.
+     - ``fill_after_cancel``, ``order_tiny``
+   * - DR-5
+     - An entry that moved between the way read and the compare of the in-transit register was found nowhere.
+     - major
+     - Stash, pending inserts and the entry in transit are sampled in the cycle of the RAM read.
+     - ``instrument_eviction``, lookup unit tests
+   * - DR-6
+     - A reallocated handle inherited the execution half of the previous order, so its first fill counted as late.
+     - critical
+     - Each half carries the generation, and a half whose generation differs reads as a fresh order. Two-lane states are pairs of toggles.
+     - ``handle_reuse``, ``order_small_reuse``, ``order_large_reuse``
+   * - DR-7
+     - Counters, rate buckets and the order half of the order state needed two reads or writes in one slot.
+     - critical
+     - Both order-state halves are 2R1W. Counters split by lane and rate bucket rows are part of the rate unit.
+     - Order state: ``order_four``. Counters and rate buckets are not built.
+   * - DR-8
+     - A buy after a full fill of the same account in the same slot was rejected by the design and accepted by the model.
+     - major
+     - The same slot's execution report is folded into the order lane's precompute.
+     - ``same_slot_fill_limits``, ``exposure_same_slot``
+   * - DR-9
+     - A fill and a late replace reject stranded 200 of reservation after the order was gone.
+     - major
+     - The reservation is R of the order's state, recomputed on every event, and the terminal transition releases what is left.
+     - ``replace_fill_race``, ``replace_fill_same_slot``
+   * - DR-10
+     - A kill's 1,000 cancels on one session need 6,000 cycles of ``m_ord`` and cannot all leave within the target.
+     - critical
+     - None for one session, which is arithmetic. Listed as a known issue.
+     - Not built. The kill unit is not in this release.
+   * - DR-11
+     - At full load a slot can produce up to ten audit records in six cycles against one per cycle.
+     - major
+     - The audit FIFO takes two records a cycle and ``m_aud`` carries two per beat.
+     - Not built. The audit unit is not in this release.
+   * - DR-12
+     - A Barrett tick check ended after L, and S+9 selected among nine values and settled a 96-bit compare in one stage.
+     - major
+     - Tick check by a multiplicative inverse, forwarding matches computed early, headroom compares over S+8 and S+9 for four outcomes.
+     - ``static_random`` for the function. No synthesis or timing run has been made.
+   * - DR-13
+     - The account-instrument table filled at about 45% load while every open order on a distinct pair is legal.
+     - major
+     - Cuckoo table with twice as many slots as open orders, with a free list of ledger rows.
+     - ``positions_capacity`` (small build). The large build's capacity run is not written.
+   * - DR-14
+     - An entry untouched for 2^31 commits compared the wrong way against a 32-bit epoch tag.
+     - minor
+     - Epoch tags are 64 bits internally.
+     - ``epoch_wrap``, ``config_random``. No formal proof yet.
+   * - R-1
+     - A late or unattributed fill found no account-instrument entry after the pair's entry had been freed, so the fill was lost.
+     - major
+     - A fill allocates an entry, and orders cannot take the last 64 free entries.
+     - ``exec_reports``, ``exposure_realloc``
+   * - R-2
+     - A fill during a pending replace released the full old notional, leaving too little reserved once the replace took effect.
+     - major
+     - R is the larger of the remaining notionals under the old and the new terms, recomputed after every fill.
+     - ``order_tiny``, ``replace_fill_race``
+   * - R-3
+     - An insert chose a free position at the lookup, and an eviction moved another key into it before the insert was written.
+     - major
+     - The carried occupancy of each record in flight follows every engine write.
+     - Lookup unit tests
+   * - R-4
+     - Cancels went through the static checks, so a halt or a stale reference price trapped open orders.
+     - major
+     - A cancel skips every static and exposure check.
+     - ``order_rules``, ``static_random``
+   * - R-5
+     - An order that reduced one instrument's position was exempt from every account limit and pushed the account's net past its limit.
+     - major
+     - The exemption applies limit by limit, and the net limits are never skipped.
+     - ``exposure_net_reduce``, ``exposure_rejects``
+   * - R-6
+     - Fresh handles are issued in ascending order, so after long running the live orders sit in high summary rows and a one-row-per-cycle sweep adds about 2,000 cycles.
+     - major
+     - The summary is to be swept in 16 banks in parallel, 128 cycles for the large build.
+     - Not built. The kill unit is not in this release.

@@ -1,0 +1,120 @@
+// AXI4-Lite master
+
+class szp_tb_axil_driver;
+  virtual szp_tb_axil_if.master vif;
+  bit lock;
+  bit aborted;
+  logic [1:0] last_response;
+  logic [1:0] expected_response;
+  logic [3:0] strobe;
+
+  function new(virtual szp_tb_axil_if.master vif);
+    this.vif = vif;
+    expected_response = 2'b00;
+    strobe = 4'hF;
+  endfunction
+
+  function void idle_outputs();
+    vif.awvalid <= 0;
+    vif.wvalid  <= 0;
+    vif.arvalid <= 0;
+    vif.bready  <= 0;
+    vif.rready  <= 0;
+    vif.awaddr  <= '0;
+    vif.araddr  <= '0;
+    vif.wdata   <= '0;
+    vif.wstrb   <= '0;
+  endfunction
+
+  task acquire();
+    while (lock) @(posedge vif.clk);
+    lock = 1;
+  endtask
+
+  // Write one register and report the cycle of the data handshake
+  task write(logic [15:0] address, logic [31:0] data, output longint data_cycle);
+    bit address_done = 0;
+    bit data_done = 0;
+    acquire();
+    aborted = 0;
+    data_cycle = -1;
+    vif.awvalid <= 1;
+    vif.awaddr  <= address;
+    vif.wvalid  <= 1;
+    vif.wdata   <= data;
+    vif.wstrb   <= strobe;
+    vif.bready  <= 1;
+    while (!(address_done && data_done)) begin
+      @(posedge vif.clk);
+      if (vif.rst) begin
+        abort();
+        return;
+      end
+      if (!address_done && vif.awready) begin
+        address_done = 1;
+        vif.awvalid <= 0;
+      end
+      if (!data_done && vif.wready) begin
+        data_done  = 1;
+        data_cycle = vif.cycle;
+        vif.wvalid <= 0;
+      end
+    end
+    while (!vif.bvalid) begin
+      @(posedge vif.clk);
+      if (vif.rst) begin
+        abort();
+        return;
+      end
+      if (vif.bvalid) break;
+    end
+    last_response = vif.bresp;
+    if (vif.bresp !== expected_response) begin
+      szp_tb_log::error(
+          $sformatf(
+          "axil: write of %04h answered %0d, expected %0d", address, vif.bresp, expected_response));
+    end
+    vif.bready <= 0;
+    lock = 0;
+  endtask
+
+  task read(logic [15:0] address, output logic [31:0] data);
+    acquire();
+    aborted = 0;
+    data = '0;
+    vif.arvalid <= 1;
+    vif.araddr  <= address;
+    vif.rready  <= 1;
+    do begin
+      @(posedge vif.clk);
+      if (vif.rst) begin
+        abort();
+        return;
+      end
+    end while (!vif.arready);
+    vif.arvalid <= 0;
+    while (!vif.rvalid) begin
+      @(posedge vif.clk);
+      if (vif.rst) begin
+        abort();
+        return;
+      end
+      if (vif.rvalid) break;
+    end
+    data = vif.rdata;
+    last_response = vif.rresp;
+    if (vif.rresp !== expected_response) begin
+      szp_tb_log::error(
+          $sformatf(
+          "axil: read of %04h answered %0d, expected %0d", address, vif.rresp, expected_response));
+    end
+    vif.rready <= 0;
+    lock = 0;
+  endtask
+
+  function void abort();
+    idle_outputs();
+    aborted = 1;
+    lock = 0;
+  endfunction
+endclass

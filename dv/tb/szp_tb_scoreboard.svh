@@ -1,0 +1,309 @@
+// Scoreboard around the reference model
+
+class szp_tb_scoreboard;
+  szp_gate_model model;
+  int num_sessions;
+
+  // Records by serialization order, and orders awaiting a decision
+  szp_txn serial[$];
+  szp_txn waiting[MAX_SESSIONS][$];
+  longint last_out[MAX_SESSIONS];
+
+  // Latency of every decision
+  longint latency_min;
+  longint latency_max;
+  int latency_count;
+  int stalled_count;
+  longint stalled_max;
+
+  // Counters
+  int orders_done;
+  int reports_done;
+  int references_done;
+  int references_dropped;
+  int invariant_period;
+  int since_invariant;
+  int free_outcomes;
+  int capacity_rejects;
+  longint last_progress;
+  int reason_seen[int];
+  bit trace;
+
+  function new(szp_gate_model model, int num_sessions);
+    this.model = model;
+    this.num_sessions = num_sessions;
+    invariant_period = 64;
+    trace = $test$plusargs("trace");
+    latency_min = -1;
+    latency_max = -1;
+    reset();
+  endfunction
+
+  function void reset();
+    serial.delete();
+    references_dropped = 0;
+    for (int session = 0; session < MAX_SESSIONS; session++) begin
+      waiting[session].delete();
+      last_out[session] = -1000;
+    end
+    model.reset();
+  endfunction
+
+  function bit busy();
+    if (serial.size() != 0) return 1;
+    for (int session = 0; session < MAX_SESSIONS; session++) begin
+      if (waiting[session].size() != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  function int pending_orders();
+    int count = 0;
+    for (int session = 0; session < MAX_SESSIONS; session++) count += waiting[session].size();
+    return count;
+  endfunction
+
+  // Take a completed input record
+  function void input_record(szp_txn txn);
+    last_progress = txn.done_cycle;
+    if (txn.kind == KIND_REF) begin
+      take_reference(txn);
+      return;
+    end
+    txn.frame_reason = model.frame(txn);
+    txn.epoch = model.epoch_at(txn.done_cycle);
+    txn.slot = model.slot_of(txn.done_cycle, txn.session);
+    if (txn.kind == KIND_ORDER) waiting[txn.session].push_back(txn);
+    insert_serial(txn);
+  endfunction
+
+  function void insert_serial(szp_txn txn);
+    longint key = serial_key(txn);
+    int position = serial.size();
+    while (position > 0 && serial_key(serial[position-1]) > key) position--;
+    serial.insert(position, txn);
+  endfunction
+
+  static function longint serial_key(szp_txn txn);
+    return txn.slot * 2 + (txn.kind == KIND_ORDER ? 1 : 0);
+  endfunction
+
+  function void take_reference(szp_txn txn);
+    ref_rec_t update = txn.reference();
+    bit keep_ok = 1;
+    references_done++;
+    foreach (txn.keeps[beat]) if (beat < REF_BEATS && txn.keeps[beat] != 8'hFF) keep_ok = 0;
+    if (txn.long_record || txn.beats.size() != REF_BEATS || !keep_ok ||
+        update.msg_type != TYPE_REFERENCE || update.instrument_index >= model.num_instruments) begin
+      references_dropped++;
+      return;
+    end
+    model.references.record(update.instrument_index, update.flags[REF_FLAG_CLEAR], update.price,
+                            txn.done_cycle);
+  endfunction
+
+  // Match a decision to the oldest record of its session with the same content
+  function szp_txn decision(int session, bit reject_port, logic [RECORD_W-1:0] image, longint first,
+                            longint last);
+    int index = -1;
+    szp_txn txn;
+    longint latency;
+    last_progress = last;
+    foreach (waiting[session][position]) begin
+      if (same_record(waiting[session][position], image, reject_port)) begin
+        index = position;
+        break;
+      end
+    end
+    if (index < 0) begin
+      order_rec_t out = image;
+      szp_tb_log::error($sformatf(
+                        "session %0d: %s decision type=%02h coid=%0d seq=%0d reason=%0d at cycle %0d matches no record",
+                        session,
+                        reject_port ? "reject" : "forwarded",
+                        out.msg_type,
+                        out.coid,
+                        out.seq_num,
+                        out.reason,
+                        first
+                        ));
+      return null;
+    end
+    txn = waiting[session][index];
+    waiting[session].delete(index);
+    txn.decided = 1;
+    txn.on_reject_port = reject_port;
+    txn.out_image = image;
+    txn.out_first_cycle = first;
+    txn.out_last_cycle = last;
+    txn.obstructed = index > 0 || last_out[session] >= txn.done_cycle + LATENCY;
+    if (last > last_out[session]) last_out[session] = last;
+    latency = first - txn.done_cycle;
+    if (!txn.obstructed) begin
+      if (latency_count == 0 || latency < latency_min) latency_min = latency;
+      if (latency_count == 0 || latency > latency_max) latency_max = latency;
+      latency_count++;
+      if (latency != LATENCY) begin
+        szp_tb_log::error($sformatf("%s: decision after %0d cycles", txn.describe(), latency));
+      end
+    end else begin
+      stalled_count++;
+      if (latency > stalled_max) stalled_max = latency;
+      if (latency < LATENCY) begin
+        szp_tb_log::error($sformatf("%s: decision after %0d cycles", txn.describe(), latency));
+      end
+    end
+    return txn;
+  endfunction
+
+  // The gate changes only the fields it fills
+  static function bit same_record(szp_txn txn, logic [RECORD_W-1:0] image, bit reject_port);
+    order_rec_t in = txn.image;
+    order_rec_t out = image;
+    logic [7:0] expected_type = in.msg_type;
+    if (reject_port) begin
+      expected_type = in.msg_type inside {TYPE_NEW, TYPE_CANCEL, TYPE_REPLACE} ?
+          (TYPE_REJECT | in.msg_type) : TYPE_REJECT;
+    end
+    return out.msg_type == expected_type && out.session == in.session && out.side == in.side &&
+        out.tif == in.tif && out.seq_num == in.seq_num && out.coid == in.coid &&
+        out.price == in.price && out.quantity == in.quantity && out.account == in.account &&
+        out.instrument == in.instrument && out.reserved == in.reserved;
+  endfunction
+
+  // Apply every record whose turn has come
+  function void step(longint cycle);
+    while (serial.size() > 0) begin
+      szp_txn head = serial[0];
+      if (head.slot > cycle) break;
+      if (head.kind == KIND_ORDER && !head.decided) break;
+      void'(serial.pop_front());
+      if (head.kind == KIND_ORDER) process_order(head);
+      else process_report(head);
+      head.processed = 1;
+      if (++since_invariant >= invariant_period) begin
+        since_invariant = 0;
+        model.check_invariants($sformatf("cycle %0d", cycle));
+      end
+    end
+  endfunction
+
+  function void process_report(szp_txn txn);
+    szp_exec_result result = model.apply_exec(txn);
+    reports_done++;
+    if (trace) $display("report: %s -> anomaly %02h", txn.describe(), result.anomaly);
+  endfunction
+
+  function void process_order(szp_txn txn);
+    order_rec_t in = txn.image;
+    order_rec_t out = txn.out_image;
+    order_rec_t expected;
+    szp_model_order target;
+    int reasons[$];
+    int observed;
+    int applied;
+    bit allowed = 0;
+    bit is_new = in.msg_type == TYPE_NEW;
+    orders_done++;
+    model.decide(txn, reasons);
+    observed = txn.on_reject_port ? int'(out.reason) : REASON_NONE;
+    reason_seen[observed]++;
+    if (trace)
+      $display(
+          "decision: %s -> reason %0d handle %0d generation %0d epoch %0d",
+          txn.describe(),
+          observed,
+          out.handle,
+          out.generation,
+          out.epoch
+      );
+    if (reasons.size() > 1) free_outcomes++;
+    foreach (reasons[k]) if (reasons[k] == observed) allowed = 1;
+    if (txn.on_reject_port && observed == REASON_NONE) allowed = 0;
+    applied = observed;
+    if (!allowed) begin
+      string options = "";
+      foreach (reasons[k]) options = {options, $sformatf(" %0d", reasons[k])};
+      szp_tb_log::error($sformatf(
+                        "%s: reason %0d, model expects%s", txn.describe(), observed, options));
+      if (!applicable(txn, observed)) applied = reasons[0];
+    end
+    if (observed inside {REASON_CAPACITY_ORDERS, REASON_CAPACITY_COID, REASON_CAPACITY_POSITIONS}) begin
+      capacity_rejects++;
+    end
+
+    // Expected content of the decision
+    target = txn.frame_reason == REASON_NONE ? model.live_order(txn.session, in.coid) : null;
+    expected = in;
+    expected.epoch = txn.epoch[EPOCH_FIELD_W-1:0];
+    expected.flags = '0;
+    if (!txn.on_reject_port) begin
+      expected.reason = REASON_NONE;
+      if (is_new) begin
+        expected.handle = HANDLE_W'(model.next_handle(txn.slot));
+        expected.generation = GEN_W'(model.next_generation(model.next_handle(txn.slot)));
+      end else if (target != null) begin
+        expected.handle = HANDLE_W'(target.handle);
+        expected.generation = GEN_W'(target.generation);
+      end
+    end else begin
+      expected.msg_type = in.msg_type inside {TYPE_NEW, TYPE_CANCEL, TYPE_REPLACE} ?
+          (TYPE_REJECT | in.msg_type) : TYPE_REJECT;
+      expected.reason = out.reason;
+      expected.handle = '0;
+      expected.generation = '0;
+      if (!is_new && target != null && in.msg_type inside {TYPE_CANCEL, TYPE_REPLACE}) begin
+        expected.handle = HANDLE_W'(target.handle);
+        expected.generation = GEN_W'(target.generation);
+      end
+
+      // Before the order is matched the specification leaves the handle open
+      if (observed < REASON_UNKNOWN_ORDER && out.handle == 0 && out.generation == 0) begin
+        expected.handle = '0;
+        expected.generation = '0;
+      end
+    end
+    if (out !== expected) begin
+      szp_tb_log::error(
+          $sformatf("%s: decision fields differ: %s", txn.describe(), field_diff(expected, out)));
+    end
+    void'(model.apply_order(txn, applied));
+  endfunction
+
+  // Whether the model can follow a decision the design took
+  function bit applicable(szp_txn txn, int reason);
+    order_rec_t in = txn.image;
+    szp_model_order target;
+    if (reason != REASON_NONE) return 1;
+    if (txn.frame_reason != REASON_NONE) return 0;
+    if (in.msg_type == TYPE_NEW)
+      return model.next_handle(txn.slot) >= 0 && model.live_order(txn.session, in.coid) == null;
+    target = model.live_order(txn.session, in.coid);
+    return target != null && (in.msg_type == TYPE_CANCEL || !target.replace_pending);
+  endfunction
+
+  static function string field_diff(order_rec_t expected, order_rec_t out);
+    string text = "";
+    if (expected.msg_type != out.msg_type)
+      text = {text, $sformatf(" type %02h/%02h", expected.msg_type, out.msg_type)};
+    if (expected.reason != out.reason)
+      text = {text, $sformatf(" reason %0d/%0d", expected.reason, out.reason)};
+    if (expected.handle != out.handle)
+      text = {text, $sformatf(" handle %0d/%0d", expected.handle, out.handle)};
+    if (expected.generation != out.generation) begin
+      text = {text, $sformatf(" generation %0d/%0d", expected.generation, out.generation)};
+    end
+    if (expected.flags != out.flags)
+      text = {text, $sformatf(" flags %02h/%02h", expected.flags, out.flags)};
+    if (expected.epoch != out.epoch)
+      text = {text, $sformatf(" epoch %0d/%0d", expected.epoch, out.epoch)};
+    if (text == "") text = " other fields";
+    return {text, " (expected/seen)"};
+  endfunction
+
+  function void report_latency();
+    $display("LATENCY min=%0d max=%0d", latency_min, latency_max);
+    $display("decisions %0d at fixed latency, %0d behind a stalled sink (longest %0d cycles)",
+             latency_count, stalled_count, stalled_max);
+  endfunction
+endclass

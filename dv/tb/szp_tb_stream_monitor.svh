@@ -1,0 +1,219 @@
+// Stream monitors and sinks
+
+class szp_tb_input_monitor;
+  virtual szp_tb_stream_if.monitor vif;
+  string name;
+  kind_e kind;
+  int session;
+  int max_beats;
+  szp_txn current;
+  bit discarding;
+  szp_txn completed[$];
+  static int next_id;
+
+  // Flow-control bookkeeping
+  longint last_done;
+  longint short_first;
+  longint stall_allowed_until;
+  longint ready_cycle;
+  bit ready_seen;
+  int illegal_stalls;
+  bit trace_beats;
+
+  function new(string name, virtual szp_tb_stream_if.monitor vif, kind_e kind, int session);
+    this.name = name;
+    this.vif = vif;
+    this.kind = kind;
+    this.session = session;
+    max_beats = kind == KIND_REF ? REF_BEATS : RECORD_BEATS;
+    trace_beats = $test$plusargs("trace_beats");
+    clear();
+  endfunction
+
+  function void clear();
+    current = null;
+    discarding = 0;
+    last_done = -100;
+    short_first = -100;
+    stall_allowed_until = -1;
+    ready_seen = 0;
+    ready_cycle = -1;
+  endfunction
+
+  function void sample (longint cycle);
+    if (vif.rst) begin
+      if (vif.tready) szp_tb_log::error($sformatf("%s: tready high in reset", name));
+      clear();
+      return;
+    end
+    if (vif.tready && !ready_seen) begin
+      ready_seen  = 1;
+      ready_cycle = cycle;
+    end
+    if (trace_beats && vif.tvalid) begin
+      $display("beat %s cycle %0d ready %b last %b keep %02h data %016h", name, cycle, vif.tready,
+               vif.tlast, vif.tkeep, vif.tdata);
+    end
+    if (vif.tvalid && !vif.tready) check_stall(cycle);
+    if (!(vif.tvalid && vif.tready)) return;
+    if (discarding) begin
+      if (vif.tlast) begin
+        discarding = 0;
+        last_done  = cycle;
+      end
+      return;
+    end
+    if (current == null) begin
+      current = new(kind, session, next_id++);
+      current.first_cycle = cycle;
+    end
+    current.beats.push_back(vif.tdata);
+    current.keeps.push_back(vif.tkeep);
+    if (vif.tlast) begin
+      if (current.beats.size() < max_beats) short_first = current.first_cycle;
+      complete(cycle, 0);
+    end else if (current.beats.size() == max_beats) begin
+      complete(cycle, 1);
+      discarding = 1;
+    end
+  endfunction
+
+  function void complete(longint cycle, bit long_record);
+    if (cycle - last_done < SPACING) begin
+      szp_tb_log::error(
+          $sformatf(
+          "%s: record completed %0d cycles after the previous one", name, cycle - last_done));
+    end
+    current.done_cycle  = cycle;
+    current.long_record = long_record;
+    current.build_image();
+    completed.push_back(current);
+    last_done = cycle;
+    current   = null;
+  endfunction
+
+  // A held tready is legal only in the cases the specification lists
+  function void check_stall(longint cycle);
+    bit legal;
+    legal = !ready_seen || kind == KIND_REF || cycle <= stall_allowed_until;
+    if (vif.tlast && cycle - last_done < SPACING) legal = 1;
+    if (cycle < short_first + SPACING) legal = 1;
+    if (current != null && current.beats.size() == max_beats - 1 && cycle - last_done < SPACING) begin
+      legal = 1;
+    end
+    if (!legal) begin
+      illegal_stalls++;
+      if (illegal_stalls <= 5)
+        szp_tb_log::error($sformatf("%s: tready low at cycle %0d with no cause", name, cycle));
+    end
+  endfunction
+endclass
+
+// Decision sink with optional backpressure
+class szp_tb_output_monitor;
+  virtual szp_tb_stream_if.sink vif;
+  string name;
+  int session;
+  bit reject_port;
+  int ready_percent;
+  int stall_burst;
+  logic [63:0] beats[$];
+  longint first_valid;
+  bit holding;
+  bit expect_next;
+  logic [63:0] held_data;
+  logic [7:0] held_keep;
+  bit held_last;
+  longint last_stall;
+  int records;
+
+  // Observed decisions
+  logic [RECORD_W-1:0] images[$];
+  longint firsts[$];
+  longint lasts[$];
+
+  function new(string name, virtual szp_tb_stream_if.sink vif, int session, bit reject_port);
+    this.name = name;
+    this.vif = vif;
+    this.session = session;
+    this.reject_port = reject_port;
+    ready_percent = 100;
+    stall_burst = 1;
+    last_stall = -1000;
+    clear();
+  endfunction
+
+  function void clear();
+    beats.delete();
+    first_valid = -1;
+    holding = 0;
+    expect_next = 0;
+  endfunction
+
+  task run();
+    int hold = 0;
+    vif.tready <= 1;
+    forever begin
+      @(posedge vif.clk);
+      if (hold > 0) begin
+        hold--;
+        continue;
+      end
+      if (ready_percent >= 100 || $urandom_range(99) < ready_percent) begin
+        vif.tready <= 1;
+      end else begin
+        vif.tready <= 0;
+        hold = stall_burst > 1 ? int'($urandom_range(stall_burst - 1)) : 0;
+      end
+    end
+  endtask
+
+  function void sample (longint cycle);
+    if (vif.rst) begin
+      if (vif.tvalid) szp_tb_log::error($sformatf("%s: tvalid high in reset", name));
+      clear();
+      return;
+    end
+    if (vif.tvalid && !vif.tready) last_stall = cycle;
+    if (holding) begin
+      if (!vif.tvalid || vif.tdata !== held_data || vif.tkeep !== held_keep || vif.tlast !== held_last) begin
+        szp_tb_log::error(
+            $sformatf("%s: beat changed or withdrawn before its handshake at cycle %0d", name, cycle
+            ));
+      end
+    end
+    if (expect_next && !vif.tvalid) begin
+      szp_tb_log::error($sformatf("%s: gap inside a record at cycle %0d", name, cycle));
+    end
+    expect_next = 0;
+    holding = vif.tvalid && !vif.tready;
+    held_data = vif.tdata;
+    held_keep = vif.tkeep;
+    held_last = vif.tlast;
+    if (vif.tvalid && beats.size() == 0 && first_valid < 0) first_valid = cycle;
+    if (!(vif.tvalid && vif.tready)) return;
+    if (vif.tkeep !== 8'hFF)
+      szp_tb_log::error($sformatf("%s: tkeep %02h at cycle %0d", name, vif.tkeep, cycle));
+    beats.push_back(vif.tdata);
+    if (vif.tlast || beats.size() == RECORD_BEATS) begin
+      logic [RECORD_W-1:0] image = '0;
+      if (!vif.tlast || beats.size() != RECORD_BEATS) begin
+        szp_tb_log::error($sformatf(
+                          "%s: record of %0d beats ending without tlast on beat 6 at cycle %0d",
+                          name,
+                          beats.size(),
+                          cycle
+                          ));
+      end
+      foreach (beats[beat]) if (beat < RECORD_BEATS) image[64*beat+:64] = beats[beat];
+      images.push_back(image);
+      firsts.push_back(first_valid);
+      lasts.push_back(cycle);
+      records++;
+      beats.delete();
+      first_valid = -1;
+    end else begin
+      expect_next = 1;
+    end
+  endfunction
+endclass

@@ -1,0 +1,100 @@
+// Test selection by name
+
+class szp_test_catalog;
+  // The list name selects the test unless +scenario names another
+  static function szp_test create(string name, szp_tb_env env);
+    string scenario = name;
+    void'($value$plusargs("scenario=%s", scenario));
+    case (scenario)
+      "accept_basic": begin
+        szp_test_accept_basic test = new(env);
+        return test;
+      end
+      "random_mix": begin
+        szp_test_random_mix test = new(env);
+        return test;
+      end
+      "static_rejects": begin
+        szp_test_static_rejects test = new(env);
+        return test;
+      end
+      "order_rules": begin
+        szp_test_order_rules test = new(env);
+        return test;
+      end
+      "exposure_rejects": begin
+        szp_test_exposure_rejects test = new(env);
+        return test;
+      end
+      "exec_reports": begin
+        szp_test_exec_reports test = new(env);
+        return test;
+      end
+      "framing_errors": begin
+        szp_test_framing_errors test = new(env);
+        return test;
+      end
+      "commit_boundary": begin
+        szp_test_commit_boundary test = new(env);
+        return test;
+      end
+      "lowered_limits": begin
+        szp_test_lowered_limits test = new(env);
+        return test;
+      end
+      "replace_fill_same_slot": begin
+        szp_test_replace_fill_same_slot test = new(env);
+        return test;
+      end
+      "replace_fill_race": begin
+        szp_test_replace_fill_race test = new(env);
+        return test;
+      end
+      "fill_after_cancel": begin
+        szp_test_fill_after_cancel test = new(env);
+        return test;
+      end
+      "same_slot_fill_limits": begin
+        szp_test_same_slot_fill_limits test = new(env);
+        return test;
+      end
+      "handle_reuse": begin
+        szp_test_handle_reuse test = new(env);
+        return test;
+      end
+      "positions_capacity": begin
+        szp_test_positions_capacity test = new(env);
+        return test;
+      end
+      "coid_churn": begin
+        szp_test_coid_churn test = new(env);
+        return test;
+      end
+      "instrument_eviction": begin
+        szp_test_instrument_eviction test = new(env);
+        return test;
+      end
+      "egress_backpressure": begin
+        szp_test_egress_backpressure test = new(env);
+        return test;
+      end
+      "reset_mid_traffic": begin
+        szp_test_reset_mid_traffic test = new(env);
+        return test;
+      end
+      "reference_prices": begin
+        szp_test_reference_prices test = new(env);
+        return test;
+      end
+      "epoch_wrap": begin
+        szp_test_epoch_wrap test = new(env);
+        return test;
+      end
+      "register_access": begin
+        szp_test_register_access test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endclass

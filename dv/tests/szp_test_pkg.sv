@@ -1,0 +1,17 @@
+// Top-level tests
+
+package szp_test_pkg;
+  import szp_pkg::*;
+  import szp_model_pkg::*;
+  import szp_tb_pkg::*;
+
+  `include "szp_test_base.svh"
+  `include "szp_test_orders.svh"
+  `include "szp_test_checks.svh"
+  `include "szp_test_framing.svh"
+  `include "szp_test_epochs.svh"
+  `include "szp_test_corners.svh"
+  `include "szp_test_capacity.svh"
+  `include "szp_test_system.svh"
+  `include "szp_test_catalog.svh"
+endpackage
