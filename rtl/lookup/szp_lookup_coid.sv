@@ -513,17 +513,16 @@ module szp_lookup_coid
   // Tell the chain what to leave alone
   always_comb begin
     reserve = '0;
-    reserve[0] = '0;
-    if (stage_valid[PLAN] && stage_new[PLAN] && plan_track.loc.kind == LOC_STASH) begin
+    if (stage_valid[PLAN] && stage_new[PLAN] && stage_track[PLAN].loc.kind == LOC_STASH) begin
       reserve[0].valid = 1'b1;
       reserve[0].stash = 1'b1;
-      reserve[0].sidx  = plan_track.loc.sidx;
+      reserve[0].sidx  = stage_track[PLAN].loc.sidx;
     end
     for (int unsigned stage = PLAN + 1; stage <= LAST; stage++) begin
       reserve[stage-PLAN] = stage_plan[stage];
     end
     busy_valid = stage_valid[PLAN] && stage_new[PLAN];
-    busy_rows = plan_track.rows;
+    busy_rows = stage_track[PLAN].rows;
     port_next = '0;
     port_next[0] = stage_plan[LAST-1];
     chain_block = stage_plan[LAST-1].valid || (|queue_valid);

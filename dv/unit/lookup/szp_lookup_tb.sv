@@ -108,7 +108,6 @@ module szp_lookup_tb
     int unsigned end_handle;
     bit free_request;
     // Expected lookup results, from the model at S
-    bit check_instr;
     bit exp_instr_hit;
     bit [15:0] exp_instr_index;
     bit exp_coid_hit;
@@ -123,8 +122,6 @@ module szp_lookup_tb
     reason_e seen_reason[4];
     bit seen_exe_full;
     bit accept;
-    bit exe_alloc;
-    bit order_alloc;
     int accept_mode;
     bit late_delete;
     bit [15:0] late_handle;
@@ -176,7 +173,6 @@ module szp_lookup_tb
     s.end_valid = 0;
     s.end_handle = 0;
     s.free_request = 0;
-    s.check_instr = 0;
     s.exp_instr_hit = 0;
     s.exp_instr_index = 0;
     s.exp_coid_hit = 0;
@@ -192,8 +188,6 @@ module szp_lookup_tb
     s.exp_exe_full = 0;
     s.seen_exe_full = 0;
     s.accept = 0;
-    s.exe_alloc = 0;
-    s.order_alloc = 0;
     s.accept_mode = 0;
     s.late_delete = 0;
     s.late_handle = 0;
@@ -216,6 +210,7 @@ module szp_lookup_tb
   int unsigned cover_race;
   int unsigned cover_inplace;
   int unsigned cover_capacity_positions;
+  int unsigned cover_capacity_coid;
   int unsigned cover_exe_full;
   int unsigned cover_combination_split;
   int unsigned cover_stale_delete;
@@ -508,6 +503,25 @@ module szp_lookup_tb
       counted = free_count > RESERVE + e_alloc + (ahead && o_need) + (need_e && !exe_full);
       ring[at%RING].exp_reason[combination] = (need_o && !counted)
           ? REASON_CAPACITY_POSITIONS : REASON_NONE;
+
+      // In the full scenario every client order ID shares one bucket pair and the stash
+      if (scenario == "full" && x.slot_valid && x.ord_valid && x.ord_reason == REASON_NONE
+          && x.ord_type == TYPE_NEW && !coid_model.exists(
+              coid_key(x.session, x.coid)
+          )) begin
+        int unsigned taken;
+        taken = coid_model.size();
+        if (ahead && y_ord && y.ord_type == TYPE_NEW && !coid_model.exists(
+                coid_key(y.session, y.coid)
+            )) begin
+          taken++;
+        end
+        if (taken >= 12) ring[at%RING].exp_reason[combination] = REASON_CAPACITY_COID;
+      end
+    end
+    if (ring[at%RING].exp_reason[0] == REASON_CAPACITY_COID
+        || ring[at%RING].exp_reason[1] == REASON_CAPACITY_COID) begin
+      cover_capacity_coid++;
     end
   endtask
 
@@ -616,7 +630,6 @@ module szp_lookup_tb
     if (s.ord_valid && s.ord_reason == REASON_NONE) begin
       coid_key_t key;
       key = coid_key(s.session, s.coid);
-      ring[cycle%RING].check_instr = 1;
       ring[cycle%RING].exp_instr_hit = instr_model.exists(s.instrument);
       ring[cycle%RING].exp_instr_index = instr_model.exists(s.instrument) ?
           instr_model[s.instrument] : 16'd0;
@@ -1026,7 +1039,6 @@ module szp_lookup_tb
   endfunction
 
   // A chain move into a position that a new order's lookup saw free
-  int unsigned race_rows[int unsigned];
   task automatic cover_free_race();
     for (int stage = 1; stage <= 8; stage++) begin
       slot_t s;
@@ -1381,6 +1393,65 @@ module szp_lookup_tb
     $display("capacity: done at cycle %0d (%0d cycles)", cycle, cycle - started);
   endtask
 
+  // Fill one bucket pair and the stash with client order IDs, then split the verdict
+  task automatic run_full();
+    bit [63:0] keys[SESSIONS][4];
+    int unsigned split_seen;
+    random_traffic = 0;
+    for (int unsigned session = 0; session < SESSIONS; session++) begin
+      bit [95:0] next;
+      next = {30'd0, 2'(session), 64'h400};
+      for (int unsigned index = 0; index < 4; index++) begin
+        while (!(spec_row(
+            next, 0, HANDLE_ROWS
+        ) == 0 && spec_row(
+            next, 1, HANDLE_ROWS
+        ) == 0))
+        next++;
+        keys[session][index] = next[63:0];
+        next++;
+      end
+    end
+
+    $display("full: twelve client order IDs in one bucket pair and the stash");
+    for (int unsigned index = 0; index < 12; index++) begin
+      plan_order(2'(index % SESSIONS), TYPE_NEW, keys[index%SESSIONS][index/SESSIONS],
+                 48'h0003_0000_0200, 1);
+      run_plans();
+    end
+    if (coid_model.size() != 12) error("full: the twelve inserts did not all land");
+
+    $display("full: a thirteenth is refused");
+    plan_order(2'd0, TYPE_NEW, keys[0][3], 48'h0003_0000_0200, 0);
+    run_plans();
+
+    $display("full: free one place, two orders in adjacent slots, the first accepted");
+    plan_delete(2'd1, coid_model[coid_key(2'd1, keys[1][0])].handle, coid_model[coid_key(
+                2'd1, keys[1][0])].generation, coid_key(2'd1, keys[1][0]));
+    run_plans();
+    split_seen = cover_combination_split;
+    plan_order(2'd2, TYPE_NEW, keys[2][3], 48'h0003_0000_0200, 1);
+    plan_order(2'd3, TYPE_NEW, keys[3][3], 48'h0003_0000_0200, 1);
+    run_plans();
+    if (!coid_model.exists(
+            coid_key(2'd2, keys[2][3])
+        ) || coid_model.exists(
+            coid_key(2'd3, keys[3][3])
+        )) begin
+      error("full: the first order should take the last place");
+    end
+
+    $display("full: free one place, two orders in adjacent slots, the first rejected");
+    plan_delete(2'd1, coid_model[coid_key(2'd1, keys[1][1])].handle, coid_model[coid_key(
+                2'd1, keys[1][1])].generation, coid_key(2'd1, keys[1][1]));
+    run_plans();
+    plan_order(2'd0, TYPE_NEW, keys[0][3], 48'h0003_0000_0200, 2);
+    plan_order(2'd1, TYPE_NEW, keys[1][0], 48'h0003_0000_0200, 1);
+    run_plans();
+    if (!coid_model.exists(coid_key(2'd1, keys[1][0]))) error("full: the second order should fit");
+    if (cover_capacity_coid < 3) error("full: client order ID capacity verdicts not all seen");
+  endtask
+
   // Stale entry overwritten in place and deletes whose handle no longer matches
   task automatic run_stale();
     coid_key_t   key;
@@ -1463,7 +1534,9 @@ module szp_lookup_tb
     cmd.req_id = '0;
     cmd.req_index = '0;
 
-    if (scenario != "evict" && scenario != "capacity") queue_instrument_setup(pool_instruments);
+    if (scenario != "evict" && scenario != "capacity" && scenario != "full") begin
+      queue_instrument_setup(pool_instruments);
+    end
     reset_all(5);
     random_traffic = 1;
     if (scenario == "race") begin
@@ -1509,6 +1582,7 @@ module szp_lookup_tb
       end
       "capacity": run_capacity();
       "stale": run_stale();
+      "full": run_full();
       default: error({"unknown scenario ", scenario});
     endcase
 
@@ -1526,6 +1600,7 @@ module szp_lookup_tb
         moves[0], moves[1], moves[2], stash_peak[0], stash_peak[1], stash_peak[2]);
     $display("coverage: %0d requests in the first cycle after reset, %0d late deletes ignored",
              cover_first_cycle_requests, cover_stale_delete);
+    $display("coverage: %0d client order ID capacity verdicts", cover_capacity_coid);
     if (lookups_checked == 0) error("no lookup was checked");
     if (errors == 0) begin
       string name;
