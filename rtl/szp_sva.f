@@ -15,3 +15,8 @@ rtl/sva/szp_static_chk.sv
 rtl/sva/szp_config_chk.sv
 rtl/sva/szp_order_table_chk.sv
 rtl/sva/szp_exec_chk.sv
+rtl/sva/szp_cuckoo_core_chk.sv
+rtl/sva/szp_lookup_freelist_chk.sv
+rtl/sva/szp_lookup_coid_chk.sv
+rtl/sva/szp_lookup_ai_chk.sv
+rtl/sva/szp_lookup_chk.sv

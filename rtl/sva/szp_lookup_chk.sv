@@ -1,0 +1,101 @@
+// Lookup unit checks
+
+module szp_lookup_chk
+  import szp_pkg::*;
+#(
+    parameter int unsigned NUM_HANDLES = 65536,
+    parameter int unsigned MAX_COMMAND_CYCLES = 512
+) (
+    input logic clk,
+    input logic rst,
+    input logic init_busy,
+    input logic slot_valid,
+    input logic ord_valid,
+    input logic exe_valid,
+    input logic ledger_ord_valid,
+    input logic req_valid,
+    input logic req_ready,
+    input logic resp_valid,
+    input reason_e [3:0] ord_reason,
+    input logic ord_write_valid,
+    input logic [AI_INDEX_W-1:0] ord_write_index,
+    input logic exe_write_valid,
+    input logic [AI_INDEX_W-1:0] exe_write_index
+);
+
+  localparam int unsigned INIT_CYCLES = NUM_HANDLES + 4;
+
+  logic outstanding;
+  int unsigned waited;
+  int unsigned busy_cycles;
+
+  // Track the command in progress
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      outstanding <= 1'b0;
+      waited <= 0;
+    end else begin
+      if (req_valid && req_ready) outstanding <= 1'b1;
+      else if (resp_valid) outstanding <= 1'b0;
+      waited <= outstanding ? waited + 1 : 0;
+    end
+  end
+
+  // Count the sweep
+  always_ff @(posedge clk) begin
+    if (rst) busy_cycles <= 0;
+    else if (init_busy) busy_cycles <= busy_cycles + 1;
+  end
+
+  // Sweep runs once, for its stated length
+  assert property (@(posedge clk) disable iff (rst) !init_busy |=> !init_busy);
+  assert property (@(posedge clk) disable iff (rst) $fell(init_busy) |-> busy_cycles == INIT_CYCLES)
+  else $error("szp_lookup: sweep took %0d cycles", busy_cycles);
+
+  // No record and no command while the tables are swept
+  assert property (@(posedge clk) disable iff (rst)
+      init_busy |-> !(slot_valid && (ord_valid || exe_valid)) && !req_ready);
+  assert property (@(posedge clk) disable iff (rst) init_busy |-> !ledger_ord_valid);
+
+  // One response per request, in bounded time
+  assert property (@(posedge clk) disable iff (rst) resp_valid |-> outstanding);
+  assert property (@(posedge clk) disable iff (rst) outstanding |-> !req_ready);
+  assert property (@(posedge clk) disable iff (rst) waited < MAX_COMMAND_CYCLES)
+  else $error("szp_lookup: command waited %0d cycles", waited);
+  assert property (@(posedge clk) disable iff (rst) req_valid && !req_ready |=> req_valid);
+
+  // Only capacity verdicts leave the unit
+  for (genvar combination = 0; combination < 4; combination++) begin : g_reason
+    assert property (@(posedge clk) disable iff (rst)
+        ord_reason[combination] == REASON_NONE
+        || ord_reason[combination] == REASON_CAPACITY_COID
+        || ord_reason[combination] == REASON_CAPACITY_POSITIONS);
+  end
+
+  // Rows written at L are in range
+  assert property (@(posedge clk) disable iff (rst)
+      ord_write_valid |-> 32'(ord_write_index) < NUM_HANDLES);
+  assert property (@(posedge clk) disable iff (rst)
+      exe_write_valid |-> 32'(exe_write_index) < NUM_HANDLES);
+
+endmodule
+
+bind szp_lookup szp_lookup_chk #(
+    .NUM_HANDLES(NUM_HANDLES)
+) u_lookup_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .init_busy       (init_busy),
+    .slot_valid      (slot.slot_valid),
+    .ord_valid       (slot.ord_valid),
+    .exe_valid       (slot.exe_valid),
+    .ledger_ord_valid(ledger.ord_valid),
+    .req_valid       (cmd.req_valid),
+    .req_ready       (cmd.req_ready),
+    .resp_valid      (cmd.resp_valid),
+    .ord_reason      (lookup.ord_reason),
+    .ord_write_valid (lookup.ord_ai_write_valid),
+    .ord_write_index (lookup.ord_ai_write_index),
+    .exe_write_valid (lookup.exe_ai_write_valid),
+    .exe_write_index (lookup.exe_ai_write_index)
+);
