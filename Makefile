@@ -10,6 +10,9 @@ SVA_LIST   := rtl/szp_sva.f
 MACRO_VIEW := -f syn/szp_ram_macros.f -f syn/szp_ram_models.f
 WAIVERS    := rtl/lint/waivers.vlt
 
+# slang waiver: a width cast written for parameterized sizes is a no-op in some builds
+SLANG_WAIVERS := -Wno-useless-cast
+
 .PHONY: lint elab test model mutants clean
 
 # Lint every build with both tools. The RAM macro view gets slang only, because
@@ -24,7 +27,7 @@ lint-%:
 
 macro-lint-%:
 	@echo "lint: $* build with RAM macros, slang"
-	slang --quiet -Wextra -Werror --top $(TOP) -f rtl/szp_$*.f $(MACRO_VIEW)
+	slang --quiet -Wextra -Werror $(SLANG_WAIVERS) --top $(TOP) -f rtl/szp_$*.f $(MACRO_VIEW)
 
 # Elaborate every build in Yosys
 elab: $(addprefix elab-,$(BUILDS))
