@@ -32,7 +32,7 @@ case yet.
      - COID deletes needed a bucket search in a free slot, and at full load the backlog grew until stale entries filled the table.
      - major
      - Each slot position is its own RAM and a location table gives every live key's place, so a delete is one read and one write.
-     - ``coid_churn_200k`` (one session), lookup unit tests
+     - ``coid_churn``, ``lookup_random``, ``lookup_stale``. The 200,000-order run ``coid_churn_200k`` is a known issue of the testbench (it waits for a capacity reject that never comes).
    * - DR-4
      - A fill for an order cancelled long before arrived after its handle was reused and was dropped as unknown, so it never reached the position.
      - critical
@@ -42,7 +42,7 @@ case yet.
      - An entry that moved between the way read and the compare of the in-transit register was found nowhere.
      - major
      - Stash, pending inserts and the entry in transit are sampled in the cycle of the RAM read.
-     - ``instrument_eviction``, lookup unit tests
+     - ``instrument_eviction``, ``lookup_evict``, ``lookup_race``, ``lookup_race_mid``
    * - DR-6
      - A reallocated handle inherited the execution half of the previous order, so its first fill counted as late.
      - critical
@@ -62,7 +62,7 @@ case yet.
      - A fill and a late replace reject stranded 200 of reservation after the order was gone.
      - major
      - The reservation is R of the order's state, recomputed on every event, and the terminal transition releases what is left.
-     - ``replace_fill_race``, ``replace_fill_same_slot``
+     - ``replace_fill_race``. ``replace_fill_same_slot`` passes in the large build and is a known issue in the small build (a replace followed within three slots by a report for its order)
    * - DR-10
      - A kill's 1,000 cancels on one session need 6,000 cycles of ``m_ord`` and cannot all leave within the target.
      - critical
@@ -82,7 +82,7 @@ case yet.
      - The account-instrument table filled at about 45% load while every open order on a distinct pair is legal.
      - major
      - Cuckoo table with twice as many slots as open orders, with a free list of ledger rows.
-     - ``positions_capacity`` (small build). The large build's capacity run is not written.
+     - ``lookup_capacity_large`` fills the tables of the large build. At the top level ``positions_capacity`` (small build) fails: capacity rejects start near 7,430 pairs, a known issue.
    * - DR-14
      - An entry untouched for 2^31 commits compared the wrong way against a 32-bit epoch tag.
      - minor
@@ -92,7 +92,7 @@ case yet.
      - A late or unattributed fill found no account-instrument entry after the pair's entry had been freed, so the fill was lost.
      - major
      - A fill allocates an entry, and orders cannot take the last 64 free entries.
-     - ``exec_reports``, ``exposure_realloc``
+     - ``fill_after_cancel`` (cancel with no position, handle reused, then the late fill), ``exposure_realloc``
    * - R-2
      - A fill during a pending replace released the full old notional, leaving too little reserved once the replace took effect.
      - major
@@ -102,12 +102,12 @@ case yet.
      - An insert chose a free position at the lookup, and an eviction moved another key into it before the insert was written.
      - major
      - The carried occupancy of each record in flight follows every engine write.
-     - Lookup unit tests
+     - ``lookup_race``, ``lookup_race_mid``
    * - R-4
      - Cancels went through the static checks, so a halt or a stale reference price trapped open orders.
      - major
      - A cancel skips every static and exposure check.
-     - ``order_rules``, ``static_random``
+     - ``static_rejects`` (cancel of an order on a halted instrument), ``static_random``
    * - R-5
      - An order that reduced one instrument's position was exempt from every account limit and pushed the account's net past its limit.
      - major
@@ -117,4 +117,4 @@ case yet.
      - Fresh handles are issued in ascending order, so after long running the live orders sit in high summary rows and a one-row-per-cycle sweep adds about 2,000 cycles.
      - major
      - The summary is to be swept in 16 banks in parallel, 128 cycles for the large build.
-     - Not built. The kill unit is not in this release.
+     - Not built. Planned test: a kill after 64,000 orders have come and gone, with 1,000 live orders in high handles spread over two sessions, checking that the last cancel leaves within 6,000 cycles.

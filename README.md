@@ -72,10 +72,10 @@ claimed.
 |---|---|---|---|
 | Decision latency, minimum and maximum over every decision of every top-level test | 20 and 20 cycles | 20 and 20 | `make test` |
 | Commit boundary: the first record governed by a commit completes at Tc+8 | Tc+8 | Tc+8 (`commit_boundary`, `commit_boundary_large`) | `make test` |
-| Top-level tests passing (large and small builds) | all | 38 of 41, the other 3 are known issues | `make test` |
+| Top-level tests passing (large and small builds) | all | 37 of 41, the other 4 are known issues | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean (about 12 min small, 17 min large) | `make elab` |
-| Mutants killed | every row killed or waived | see `dv/mutants.tsv` and the known issues | `make mutants` |
+| Mutants, one-line RTL faults across ten units | every row killed or waived | 29 of 31 killed (17 rows in control logic), 2 waived as equivalent (`dv/mutants_waived.tsv`) | `make mutants` |
 | Throughput with all sessions at full rate over 200,000 orders | no backpressure | not measured | none |
 | Mass cancel of 1,000 orders | 6,000 cycles | not built | none |
 | Clock on ASAP7 | 390.625 MHz | not run | none |
@@ -90,6 +90,7 @@ The list holds every missed target, failing test and feature not yet built.
 4. In the small build, `CAPACITY_POSITIONS` rejects start at about 7,430 open account-instrument pairs instead of 8,128 (test `positions_capacity`, a known issue). The large build's capacity run is not written.
 5. The specification keeps 64 account-instrument entries for fills, so 65,536 open orders on distinct pairs meet 64 capacity rejects, which does not meet the design review's capacity case in full.
 6. Nothing has been synthesized or timed (`make synth` and `make pnr` are not set up). The designers flagged these paths as timing risks: the exposure unit's stage 8 sums, the execution lane's 96-bit subtracts in stages 6 and 7, the configuration unit's tag compares and 484-bit version select, and the 512-to-1 read multiplexers that the macro view of the 65,536-deep tables needs.
-7. No formal proof, no coverage measurement and no test of the throughput target have been run.
-8. The `no X written` assertions of the RAM checkers cannot fire in Verilator, which is two-state.
-9. `make elab` takes about half an hour, nearly all of it in the Yosys `check` pass.
+7. The 200,000-order run `coid_churn_200k` fails its own check that a COID capacity reject occurred, while the design review expects none at that load. The test's goal must be settled. It is a known issue.
+8. No formal proof, no coverage measurement and no test of the throughput target have been run.
+9. The `no X written` assertions of the RAM checkers cannot fire in Verilator, which is two-state.
+10. `make elab` takes about half an hour, nearly all of it in the Yosys `check` pass.
