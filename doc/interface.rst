@@ -842,6 +842,11 @@ order as soon as the sink is ready.
 Initialization
 --------------
 
+Every unit that owns a table clears it one row a cycle after reset, all of
+them in parallel. The longest sweep is the hash tables' (``NUM_HANDLES`` + 4
+cycles), so ``INIT_CYCLES`` is 65,540 in the large build and 8,196 in the small
+build. While it runs every ``tready`` and the AXI4-Lite ready signals are low.
+
 Registers
 ---------
 
