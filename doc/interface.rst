@@ -56,9 +56,8 @@ to its reset value, sets the epoch to 0, and restarts the session sequence
 numbers and the handle allocator. RAM contents are never assumed. After reset
 the block runs an initialization sweep that writes every valid bit, free list
 and ledger row. The sweep lasts ``INIT_CYCLES`` cycles (see `Initialization`_)
-and while it runs the block behaves as in reset, except that ``STATUS.busy``
-reads 1 once the AXI4-Lite port accepts reads. The first transfer on any port
-can be accepted in cycle ``INIT_CYCLES``.
+and while it runs the block accepts no transfer on any port, as in reset.
+The first transfer on any port can be accepted in cycle ``INIT_CYCLES``.
 
 Ports
 -----
@@ -831,7 +830,7 @@ in these cases, in which ``tready`` drops:
 
 * during reset and the initialization sweep,
 * on a ``tlast`` beat fewer than 6 cycles after the stream's previous completion, and after a short record (see `Record framing`_),
-* when the egress buffer of a stalled ``m_ord`` or ``m_rsp`` of the session could not hold every record in flight.
+* on ``s_ord`` only, when the egress buffer of a stalled ``m_ord`` or ``m_rsp`` of the session already holds 3 or more decisions (each buffer holds 5 decisions, and at most 3 can still be in flight when ``tready`` drops).
 
 ``s_ref`` is backpressured while its table write waits for a free cycle.
 
