@@ -43,7 +43,6 @@ class szp_tb_venue;
   int reports;
 
   // Behaviour
-  int ack_percent;
   int reject_percent;
   int fill_percent;
   int partial_percent;
@@ -59,7 +58,6 @@ class szp_tb_venue;
     this.session = session;
     this.driver = driver;
     enabled = 1;
-    ack_percent = 100;
     reject_percent = 5;
     fill_percent = 60;
     partial_percent = 50;
@@ -118,7 +116,7 @@ class szp_tb_venue;
           schedule(VENUE_REJECT, order, cycle + delay());
           return;
         end
-        if ($urandom_range(99) < ack_percent) schedule(VENUE_ACK, order, cycle + delay_min);
+        schedule(VENUE_ACK, order, cycle + delay_min);
         if ($urandom_range(99) < fill_percent) begin
           longint due = cycle + delay();
           while ($urandom_range(
