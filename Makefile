@@ -30,7 +30,11 @@ macro-lint-%:
 	slang --quiet -Wextra -Werror $(SLANG_WAIVERS) --top $(TOP) -f rtl/szp_$*.f $(MACRO_VIEW)
 
 # Elaborate every build in Yosys
-elab: $(addprefix elab-,$(BUILDS))
+# Elaborate the small build by default; the large build takes about 17 minutes
+# in the Yosys check pass, so it runs as elab-large outside the per-landing CI
+ELAB_BUILDS ?= small
+
+elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 elab-%:
 	$(PYTHON) scripts/elab.py --top $(TOP) --filelist rtl/szp_$*.f --out $(BUILD)/elab/$*

@@ -57,7 +57,7 @@ it needs and runs it. `make model` runs the Murphi models (Debian package
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/waivers.vlt` and the Makefile |
-| `make elab` | Yosys on both builds: no latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys on the small build: no latch, combinational loop, undriven or multiply driven net. `make elab-large` does the same for the large build |
 | `make test` | Every test in `dv/tests.list`: unit tests and top-level tests on both builds |
 | `make mutants` | The one-line RTL faults of `dv/mutants.tsv`, each against its test |
 | `make model` | The two Murphi models in `model/` |
@@ -74,7 +74,7 @@ claimed.
 | Commit boundary: the first record governed by a commit completes at Tc+8 | Tc+8 | Tc+8 (`commit_boundary`, `commit_boundary_large`) | `make test` |
 | Top-level tests passing (large and small builds) | all | 37 of 41, the other 4 are known issues | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | `make lint` |
-| Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean (about 12 min small, 17 min large) | `make elab` |
+| Elaboration | no latch, loop, undriven or multiply driven net | clean on both builds (about 12 min small, 17 min large) | `make elab`, `make elab-large` |
 | Mutants, one-line RTL faults across ten units | every row killed or waived | 29 of 31 killed (17 rows in control logic), 2 waived as equivalent (`dv/mutants_waived.tsv`) | `make mutants` |
 | Throughput with all sessions at full rate over 200,000 orders | no backpressure | not measured | none |
 | Mass cancel of 1,000 orders | 6,000 cycles | not built | none |
@@ -93,4 +93,4 @@ The list holds every missed target, failing test and feature not yet built.
 7. The 200,000-order run `coid_churn_200k` fails its own check that a COID capacity reject occurred, while the design review expects none at that load. The test's goal must be settled. It is a known issue.
 8. No formal proof, no coverage measurement and no test of the throughput target have been run.
 9. The `no X written` assertions of the RAM checkers cannot fire in Verilator, which is two-state.
-10. `make elab` takes about half an hour, nearly all of it in the Yosys `check` pass.
+10. Elaboration is slow, nearly all of it in the Yosys `check` pass, so the per-landing CI elaborates only the small build. The large build was elaborated clean for this release with `make elab-large`.
