@@ -363,8 +363,8 @@ including ``tlast`` without another decision. The missing beats of a short
 record read as zero in its reject.
 
 Each order and execution stream expects sequence number 1 after reset. The
-expected number advances by one only when a record carries the expected
-number. A record that fails the sequence check leaves it unchanged.
+expected number advances by one only when a record passes the length,
+``tkeep``, type and session checks and carries the expected number. A record that fails the sequence check leaves it unchanged.
 
 A malformed order record yields exactly one reject. A malformed execution
 report is flagged as an anomaly and changes nothing else. A malformed reference

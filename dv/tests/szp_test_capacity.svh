@@ -98,7 +98,11 @@ class szp_test_coid_churn extends szp_test;
     step($sformatf("%0d records at full rate", records));
     env.random_traffic(1, records);
     env.wait_quiet();
-    expect_reached(env.board.capacity_rejects == 0, "no capacity reject");
+    if (env.board.capacity_rejects != 0) begin
+      szp_tb_log::error(
+          $sformatf(
+          "%0d capacity rejects in a run where every order ends", env.board.capacity_rejects));
+    end
     env.finish_checks();
   endtask
 endclass
