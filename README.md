@@ -72,7 +72,7 @@ claimed.
 |---|---|---|---|
 | Decision latency, minimum and maximum over every decision of every top-level test | 20 and 20 cycles | 20 and 20 | `make test` |
 | Commit boundary: the first record governed by a commit completes at Tc+8 | Tc+8 | Tc+8 (`commit_boundary`, `commit_boundary_large`) | `make test` |
-| Top-level tests passing (large and small builds) | all | 37 of 41, the other 4 are known issues | `make test` |
+| Top-level tests passing (large and small builds) | all | 36 of 41 in the last full run, the other 5 are known issues | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net | clean on both builds (about 12 min small, 17 min large) | `make elab`, `make elab-large` |
 | Mutants, one-line RTL faults across ten units | every row killed or waived | 29 of 31 killed (17 rows in control logic), 2 waived as equivalent (`dv/mutants_waived.tsv`) | `make mutants` |
@@ -86,11 +86,11 @@ The list holds every missed target, failing test and feature not yet built.
 
 1. Mass cancel on one session cannot meet its target: 1,000 cancels on one `m_ord` need 6,000 cycles by themselves, and the first cannot leave before about 50 cycles after the kill. This is arithmetic and conflicts with the requirement. It will show in a single-session kill once the kill unit exists.
 2. The kill switch, cancel on disconnect and mass cancel, the rate buckets and their rejects, the audit stream and the per-account counters are not built. `m_aud_tvalid` stays low, `link_up` and `m_aud_tready` are ignored and the kill and session cancel registers only store their values.
-3. With fewer than four sessions (the small build), a replace that is followed within three slots by an execution report for the same order is rejected with `REPLACE_PENDING`, although the report comes later in the serialization order. The order table cannot know the replace's outcome when it computes the report's release. Tests `replace_fill_same_slot` and `random_mix_gaps` fail on it and are listed as known issues.
+3. With fewer than four sessions (the small build), a replace that is followed within three slots by an execution report for the same order is rejected with `REPLACE_PENDING`, although the report comes later in the serialization order. The order table cannot know the replace's outcome when it computes the report's release. Tests `replace_fill_same_slot`, `random_mix_gaps` and `reference_prices` fail on it and are listed as known issues.
 4. In the small build, `CAPACITY_POSITIONS` rejects start at about 7,430 open account-instrument pairs instead of 8,128 (test `positions_capacity`, a known issue). The large build's capacity run is not written.
 5. The specification keeps 64 account-instrument entries for fills, so 65,536 open orders on distinct pairs meet 64 capacity rejects, which does not meet the design review's capacity case in full.
 6. Nothing has been synthesized or timed (`make synth` and `make pnr` are not set up). The designers flagged these paths as timing risks: the exposure unit's stage 8 sums, the execution lane's 96-bit subtracts in stages 6 and 7, the configuration unit's tag compares and 484-bit version select, and the 512-to-1 read multiplexers that the macro view of the 65,536-deep tables needs.
-7. The 200,000-order run `coid_churn_200k` fails its own check that a COID capacity reject occurred, while the design review expects none at that load. The test's goal must be settled. It is a known issue.
+7. The 200,000-order run `coid_churn_200k` met capacity rejects in an earlier run, when the venue model's backlog used up the handles. The venue model now paces itself, but the test has not yet passed in a full run of the suite, so it stays a known issue.
 8. No formal proof, no coverage measurement and no test of the throughput target have been run.
 9. The `no X written` assertions of the RAM checkers cannot fire in Verilator, which is two-state.
 10. Elaboration is slow, nearly all of it in the Yosys `check` pass, so the per-landing CI elaborates only the small build. The large build was elaborated clean for this release with `make elab-large`.
