@@ -32,7 +32,7 @@ case yet.
      - COID deletes needed a bucket search in a free slot, and at full load the backlog grew until stale entries filled the table.
      - major
      - Each slot position is its own RAM and a location table gives every live key's place, so a delete is one read and one write.
-     - ``coid_churn``, ``lookup_random``, ``lookup_stale``. The 200,000-order run ``coid_churn_200k`` is a known issue of the testbench (it waits for a capacity reject that never comes).
+     - ``coid_churn``, ``lookup_random``, ``lookup_stale``. The 200,000-order run ``coid_churn_200k`` has not yet passed in a full run and is listed as a known issue.
    * - DR-4
      - A fill for an order cancelled long before arrived after its handle was reused and was dropped as unknown, so it never reached the position.
      - critical
@@ -62,7 +62,7 @@ case yet.
      - A fill and a late replace reject stranded 200 of reservation after the order was gone.
      - major
      - The reservation is R of the order's state, recomputed on every event, and the terminal transition releases what is left.
-     - ``replace_fill_race``. ``replace_fill_same_slot`` passes in the large build and is a known issue in the small build (a replace followed within three slots by a report for its order)
+     - ``replace_fill_race``. ``replace_fill_same_slot_large`` passes. In the small build ``replace_fill_same_slot`` is a known issue (a replace followed within three slots by a report for its order is rejected).
    * - DR-10
      - A kill's 1,000 cancels on one session need 6,000 cycles of ``m_ord`` and cannot all leave within the target.
      - critical
