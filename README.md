@@ -21,8 +21,8 @@ rewrite the limit tables through AXI4-Lite while orders flow.
 ```
 
 The specification is `doc/interface.rst`, the microarchitecture
-`doc/design.rst` and the review of the plan `doc/design_review.rst`. Software
-uses `sw/szp_regs.h`.
+`doc/design.rst`, the review of the plan `doc/design_review.rst` and the
+protocol models `doc/models.rst`. Software uses `sw/szp_regs.h`.
 
 ## Builds
 
@@ -60,7 +60,7 @@ Python 3.
 | `make elab` | Yosys on the small build: no latch, combinational loop, undriven or multiply driven net. `make elab-large` does the same for the large build |
 | `make test` | Every test in `dv/tests.list`: unit tests and top-level tests on both builds |
 | `make mutants` | The one-line RTL faults of `dv/mutants.tsv`, each against its test |
-| `make model` | The Murphi models in `model/` with Debian's `rumur`. No model is in this release, so the target fails |
+| `make model` | The two Murphi models in `model/` with Debian's `rumur`, outside CI (about 1 minute on 8 cores) |
 
 ## Measured results
 
@@ -91,7 +91,7 @@ The list holds every missed target, failing test and feature not yet built.
 5. The specification keeps 64 account-instrument entries for fills, so 65,536 open orders on distinct pairs meet 64 capacity rejects, which does not meet the design review's capacity case in full.
 6. Nothing has been synthesized or timed (`make synth` and `make pnr` are not set up). The designers flagged these paths as timing risks: the exposure unit's stage 8 sums, the execution lane's 96-bit subtracts in stages 6 and 7, the configuration unit's tag compares and 484-bit version select, and the 512-to-1 read multiplexers that the macro view of the 65,536-deep tables needs.
 7. The 200,000-order run `coid_churn_200k` met capacity rejects in an earlier run, when the venue model's backlog used up the handles. The venue model now paces itself, but the test has not yet passed in a full run of the suite, so it stays a known issue.
-8. The Murphi models of the order lifecycle and of the slot pipeline are not in this release.
+8. The Murphi models found rules that the RTL does not yet follow in full: the execution lane's release depends on undecided accepts of its own session in builds with fewer than four sessions (the cause of issue 3 above), and a staging write made between a commit and its boundary must wait for the boundary's hold. Their counterexamples are not yet top-level tests.
 9. No formal proof, no coverage measurement and no test of the throughput target have been run.
 10. The `no X written` assertions of the RAM checkers cannot fire in Verilator, which is two-state.
 11. Elaboration is slow, nearly all of it in the Yosys `check` pass, so the per-landing CI elaborates only the small build. The large build was elaborated clean for this release with `make elab-large`.
