@@ -10,6 +10,8 @@ module szp_decision
           szp_verdict_if.decision static_verdict,
           szp_verdict_if.decision order_verdict,
           szp_verdict_if.decision exposure_verdict,
+          szp_verdict_if.decision rate_verdict,
+          szp_verdict_if.decision kill_verdict,
           szp_order_ctx_if.user   order_ctx,
           szp_ledger_if.decision  ledger,
           szp_handoff_if.decision handoff
@@ -113,7 +115,13 @@ module szp_decision
             first_reason(
                 static_verdict.reason[combination], order_verdict.reason[combination]
             ),
-            exposure_verdict.reason[combination])
+            first_reason(
+                exposure_verdict.reason[combination],
+                first_reason(
+                    rate_verdict.reason[combination], kill_verdict.reason[combination]
+                )
+            )
+        )
     );
   end
 

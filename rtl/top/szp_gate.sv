@@ -108,6 +108,8 @@ module szp_gate #(
   szp_verdict_if static_verdict (.clk(clk));
   szp_verdict_if order_verdict (.clk(clk));
   szp_verdict_if exposure_verdict (.clk(clk));
+  szp_verdict_if rate_verdict (.clk(clk));
+  szp_verdict_if kill_verdict (.clk(clk));
   szp_order_ctx_if order_ctx (.clk(clk));
   szp_exec_delta_if exec_delta (.clk(clk));
   szp_order_exec_if order_exec (.clk(clk));
@@ -153,6 +155,10 @@ module szp_gate #(
   assign order_readback.req_table = '0;
   assign order_readback.req_index = '0;
   assign order_readback.req_key = '0;
+
+  // Rate buckets and kill targets pass every record until their units exist
+  assign rate_verdict.reason = '{default: REASON_NONE};
+  assign kill_verdict.reason = '{default: REASON_NONE};
 
   // Session limits have no reader until the rate buckets exist
   assign session_limits.rd_en = 1'b0;
@@ -346,6 +352,8 @@ module szp_gate #(
       .static_verdict(static_verdict),
       .order_verdict(order_verdict),
       .exposure_verdict(exposure_verdict),
+      .rate_verdict(rate_verdict),
+      .kill_verdict(kill_verdict),
       .order_ctx(order_ctx),
       .ledger(ledger),
       .handoff(handoff)

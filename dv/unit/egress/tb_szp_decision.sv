@@ -4,7 +4,7 @@ module tb_szp_decision;
   import szp_pkg::*;
 
   localparam int COMBINATIONS = 4;
-  localparam int SOURCES = 4;
+  localparam int SOURCES = 6;
   localparam int WATCHDOG_CYCLES = 1_000_000;
 
   typedef struct {
@@ -34,6 +34,8 @@ module tb_szp_decision;
   szp_verdict_if static_verdict (.clk(clk));
   szp_verdict_if order_verdict (.clk(clk));
   szp_verdict_if exposure_verdict (.clk(clk));
+  szp_verdict_if rate_verdict (.clk(clk));
+  szp_verdict_if kill_verdict (.clk(clk));
   szp_order_ctx_if order_ctx (.clk(clk));
   szp_ledger_if ledger (.clk(clk));
   szp_handoff_if handoff (.clk(clk));
@@ -46,6 +48,8 @@ module tb_szp_decision;
       .static_verdict  (static_verdict),
       .order_verdict   (order_verdict),
       .exposure_verdict(exposure_verdict),
+      .rate_verdict    (rate_verdict),
+      .kill_verdict    (kill_verdict),
       .order_ctx       (order_ctx),
       .ledger          (ledger),
       .handoff         (handoff)
@@ -233,12 +237,16 @@ module tb_szp_decision;
           static_verdict.reason[combination]   = item.verdict[1][combination];
           order_verdict.reason[combination]    = item.verdict[2][combination];
           exposure_verdict.reason[combination] = item.verdict[3][combination];
+          rate_verdict.reason[combination]     = item.verdict[4][combination];
+          kill_verdict.reason[combination]     = item.verdict[5][combination];
         end
       end else begin
         lookup.ord_reason = {4{checker_reason()}};
         static_verdict.reason = {4{checker_reason()}};
         order_verdict.reason = {4{checker_reason()}};
         exposure_verdict.reason = {4{checker_reason()}};
+        rate_verdict.reason = {4{checker_reason()}};
+        kill_verdict.reason = {4{checker_reason()}};
       end
       if (slots.exists(cycle - STAGE_LEDGER)) begin
         order_ctx.handle     = slots[cycle-STAGE_LEDGER].handle;
