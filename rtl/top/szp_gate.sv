@@ -84,6 +84,8 @@ module szp_gate #(
   logic [NUM_SESSIONS-1:0][SEQ_W-1:0] execution_sequence;
   logic [NUM_SESSIONS-1:0] order_framed;
   logic reference_hold;
+  logic [NUM_SESSIONS-1:0] kill_hold;
+  logic audit_hold;
   logic [31:0] reference_dropped;
   logic [ANOMALY_W-1:0] anomaly;
 
@@ -159,6 +161,8 @@ module szp_gate #(
   // Rate buckets and kill targets pass every record until their units exist
   assign rate_verdict.reason = '{default: REASON_NONE};
   assign kill_verdict.reason = '{default: REASON_NONE};
+  assign kill_hold = '0;
+  assign audit_hold = 1'b0;
 
   // Session limits have no reader until the rate buckets exist
   assign session_limits.rd_en = 1'b0;
@@ -173,7 +177,7 @@ module szp_gate #(
     ) u_order_framer (
         .clk(clk),
         .rst(rst),
-        .hold(config_busy | stall_hold[s]),
+        .hold(config_busy | stall_hold[s] | kill_hold[s] | audit_hold),
         .s_tvalid(s_ord_tvalid[s]),
         .s_tready(s_ord_tready[s]),
         .s_tdata(s_ord_tdata[s]),
@@ -190,7 +194,7 @@ module szp_gate #(
     ) u_execution_framer (
         .clk(clk),
         .rst(rst),
-        .hold(config_busy),
+        .hold(config_busy | audit_hold),
         .s_tvalid(s_exe_tvalid[s]),
         .s_tready(s_exe_tready[s]),
         .s_tdata(s_exe_tdata[s]),
