@@ -390,6 +390,10 @@ module szp_exposure
     own_delta.release_sell = exec_delta.sell;
     own_delta.release_notional = exec_delta.apply ? nwiden(exec_delta.release_notional) : '0;
     own_delta.release_qty = exec_delta.apply ? qwiden(exec_delta.release_qty) : '0;
+    own_delta.release_alt_on = exec_delta.apply ? exec_delta.release_alt_on : '0;
+    own_delta.release_notional_alt = exec_delta.apply ? nwiden(exec_delta.release_notional_alt)
+        : '0;
+    own_delta.release_qty_alt = exec_delta.apply ? qwiden(exec_delta.release_qty_alt) : '0;
     own_delta.fill_on = stage_q[DELTA_STAGE].exe_fill;
     own_delta.fill_sell = stage_q[DELTA_STAGE].exe_fill_sell;
     own_delta.fill = nwiden(stage_q[DELTA_STAGE].exe_fill_notional);
@@ -405,6 +409,7 @@ module szp_exposure
       .two_ahead(ahead(stage_q[DELTA_STAGE].exe_match, 2)),
       .one_delta(stage_q[STAGE_VERDICT].delta),
       .one_ahead(ahead(stage_q[DELTA_STAGE].exe_match, 1)),
+      .one_accept(accept_one_q),
       .one_full(one_full),
       .one_zeroed(one_zeroed),
       .one_net_after(exec_net_after_operand[accept_one_q]),
@@ -432,6 +437,7 @@ module szp_exposure
       .two_ahead(ahead(stage_q[DELTA_STAGE].ord_match, 2)),
       .one_delta(stage_q[STAGE_VERDICT].delta),
       .one_ahead(ahead(stage_q[DELTA_STAGE].ord_match, 1)),
+      .one_accept(accept_one_q),
       .one_full(one_full),
       .one_zeroed(one_zeroed),
       .one_net_after(exec_net_after_operand[accept_one_q]),

@@ -14,6 +14,7 @@ module szp_exposure_exec_math
     input capture_t two_ahead,
     input slot_delta_t one_delta,
     input capture_t one_ahead,
+    input logic one_accept,
     input logic one_full,
     input logic [1:0] one_zeroed,
     input noperand_t one_net_after,
@@ -40,38 +41,40 @@ module szp_exposure_exec_math
     output account_exec_t account_exec_new,
     output position_exec_t position_exec_new
 );
+  localparam int unsigned COMBOS = 4;
+
   // Stage 8 registers
-  nsplit_t released_buy_split_q;
-  nsplit_t released_sell_split_q;
+  nsplit_t released_buy_split_q[COMBOS];
+  nsplit_t released_sell_split_q[COMBOS];
   nsplit_t net_split_q;
   nsplit_t gross_zero_split_q[2];
   nsplit_t gross_keep_split_q[2];
   qsplit_t position_split_q;
-  qsplit_t qty_buy_split_q;
-  qsplit_t qty_sell_split_q;
+  qsplit_t qty_buy_split_q[COMBOS];
+  qsplit_t qty_sell_split_q[COMBOS];
   logic [3:0] free_q;
   noperand_t net_after_operand_q[2];
   noperand_t net_before_operand_q[2];
   notional_t net_after_q[2];
   logic [1:0] one_zeroed_q;
-  qty_t own_buy_q;
-  qty_t own_sell_q;
+  qty_t own_buy_q[COMBOS];
+  qty_t own_sell_q[COMBOS];
   logic touch_q;
 
   // Stage 9 registers
-  notional_t released_buy_l;
-  notional_t released_sell_l;
+  notional_t released_buy_l[COMBOS];
+  notional_t released_sell_l[COMBOS];
   notional_t net_l;
   notional_t gross_zero_l[2];
   notional_t gross_keep_l[2];
   qty_t position_l;
-  qty_t qty_buy_l;
-  qty_t qty_sell_l;
+  qty_t qty_buy_l[COMBOS];
+  qty_t qty_sell_l[COMBOS];
   logic [3:0] free_l;
   notional_t net_after_l[2];
   logic [1:0] one_zeroed_l;
-  qty_t own_buy_l;
-  qty_t own_sell_l;
+  qty_t own_buy_l[COMBOS];
+  qty_t own_sell_l[COMBOS];
   logic touch_l;
 
   // Base after the slot two ahead; its net notional comes through the candidates
@@ -114,18 +117,52 @@ module szp_exposure_exec_math
     logic flat_position;
     logic [3:0] flat_buy;
     logic [3:0] flat_sell;
+    logic [COMBOS-1:0] one_alt;
+    logic [COMBOS-1:0] own_alt;
+    notional_t one_release;
+    notional_t own_release;
+    qty_t one_qty;
+    qty_t own_qty;
 
     one_account = one_delta.exec_on && one_ahead.exec_account;
     one_pair = one_delta.exec_on && one_ahead.exec_pair;
     one_order_pair = one_delta.order_on && one_ahead.order_pair;
 
-    // Account released notional and net
-    sum = nterm(base_account.released_buy);
-    sum = nplus(sum, one_account && !one_delta.release_sell, one_delta.release_notional);
-    released_buy_split_q <= nplus(sum, own.exec_on && !own.release_sell, own.release_notional);
-    sum = nterm(base_account.released_sell);
-    sum = nplus(sum, one_account && one_delta.release_sell, one_delta.release_notional);
-    released_sell_split_q <= nplus(sum, own.exec_on && own.release_sell, own.release_notional);
+    // Pick each report's release per combination. The slot one ahead was at stage 8 a cycle
+    // ago, so its first accept bit is now the second and its second is decided
+    for (int c = 0; c < COMBOS; c++) begin
+      one_alt[c] = (one_delta.release_alt_on[0] && c[1])
+          || (one_delta.release_alt_on[1] && one_accept);
+      own_alt[c] = (own.release_alt_on[0] && c[0]) || (own.release_alt_on[1] && c[1]);
+    end
+
+    // Account released notional and released quantities
+    for (int c = 0; c < COMBOS; c++) begin
+      one_release = nrelease(one_delta, one_alt[c]);
+      own_release = nrelease(own, own_alt[c]);
+      one_qty = qrelease(one_delta, one_alt[c]);
+      own_qty = qrelease(own, own_alt[c]);
+      sum = nterm(base_account.released_buy);
+      sum = nplus(sum, one_account && !one_delta.release_sell, one_release);
+      released_buy_split_q[c] <= nplus(sum, own.exec_on && !own.release_sell, own_release);
+      sum = nterm(base_account.released_sell);
+      sum = nplus(sum, one_account && one_delta.release_sell, one_release);
+      released_sell_split_q[c] <= nplus(sum, own.exec_on && own.release_sell, own_release);
+      qty_buy_split_q[c] <= qplus(
+          qplus(qterm(base_position.released_buy), one_pair && !one_delta.release_sell, one_qty),
+          own.exec_on && !own.release_sell,
+          own_qty
+      );
+      qty_sell_split_q[c] <= qplus(
+          qplus(qterm(base_position.released_sell), one_pair && one_delta.release_sell, one_qty),
+          own.exec_on && own.release_sell,
+          own_qty
+      );
+      own_buy_q[c] <= (own.exec_on && !own.release_sell) ? own_qty : '0;
+      own_sell_q[c] <= (own.exec_on && own.release_sell) ? own_qty : '0;
+    end
+
+    // Account net
     sum = nterm(base_account.net);
     sum = nsigned(sum, one_account && one_delta.fill_on, one_delta.fill_sell, one_delta.fill);
     net_split_q <= nsigned(sum, own.exec_on && own.fill_on, own.fill_sell, own.fill);
@@ -154,28 +191,6 @@ module szp_exposure_exec_math
         own.fill_sell,
         own.fill_qty
     );
-    qty_buy_split_q <= qplus(
-        qplus(
-            qterm(
-                base_position.released_buy
-            ),
-            one_pair && !one_delta.release_sell,
-            one_delta.release_qty
-        ),
-        own.exec_on && !own.release_sell,
-        own.release_qty
-    );
-    qty_sell_split_q <= qplus(
-        qplus(
-            qterm(
-                base_position.released_sell
-            ),
-            one_pair && one_delta.release_sell,
-            one_delta.release_qty
-        ),
-        own.exec_on && own.release_sell,
-        own.release_qty
-    );
 
     // Flat after this report, per combination
     term = '{default: '0};
@@ -192,14 +207,14 @@ module szp_exposure_exec_math
       term[0] = base_order[c/2].reserved_buy;
       term[1] = (c % 2 == 1 && one_order_pair && !one_delta.order_sell) ? one_delta.reserve_qty : '0;
       term[2] = base_position.released_buy;
-      term[3] = (one_pair && !one_delta.release_sell) ? one_delta.release_qty : '0;
-      term[4] = (own.exec_on && !own.release_sell) ? own.release_qty : '0;
+      term[3] = (one_pair && !one_delta.release_sell) ? qrelease(one_delta, one_alt[c]) : '0;
+      term[4] = (own.exec_on && !own.release_sell) ? qrelease(own, own_alt[c]) : '0;
       flat_buy[c] = sum_is_zero(term, negative);
       term[0] = base_order[c/2].reserved_sell;
       term[1] = (c % 2 == 1 && one_order_pair && one_delta.order_sell) ? one_delta.reserve_qty : '0;
       term[2] = base_position.released_sell;
-      term[3] = (one_pair && one_delta.release_sell) ? one_delta.release_qty : '0;
-      term[4] = (own.exec_on && own.release_sell) ? own.release_qty : '0;
+      term[3] = (one_pair && one_delta.release_sell) ? qrelease(one_delta, one_alt[c]) : '0;
+      term[4] = (own.exec_on && own.release_sell) ? qrelease(own, own_alt[c]) : '0;
       flat_sell[c] = sum_is_zero(term, negative);
       free_q[c] <= own.exec_on && flat_position && flat_buy[c] && flat_sell[c];
     end
@@ -210,28 +225,29 @@ module szp_exposure_exec_math
     end
     for (int a = 0; a < 2; a++) net_after_q[a] <= net_after[a];
     one_zeroed_q <= one_pair ? one_zeroed : 2'b00;
-    own_buy_q <= (own.exec_on && !own.release_sell) ? own.release_qty : '0;
-    own_sell_q <= (own.exec_on && own.release_sell) ? own.release_qty : '0;
-    touch_q <= own.exec_on && (own.fill_on || own.release_qty != '0);
+    touch_q <= own.exec_on && (own.fill_on || own.release_qty != '0
+        || own.release_qty_alt != '0);
   end
 
   // Stage 9: resolve
   always_ff @(posedge clk) begin
-    released_buy_l <= nresolve(released_buy_split_q);
-    released_sell_l <= nresolve(released_sell_split_q);
+    for (int c = 0; c < COMBOS; c++) begin
+      released_buy_l[c] <= nresolve(released_buy_split_q[c]);
+      released_sell_l[c] <= nresolve(released_sell_split_q[c]);
+      qty_buy_l[c] <= qresolve(qty_buy_split_q[c]);
+      qty_sell_l[c] <= qresolve(qty_sell_split_q[c]);
+      own_buy_l[c] <= own_buy_q[c];
+      own_sell_l[c] <= own_sell_q[c];
+    end
     net_l <= nresolve(net_split_q);
     for (int a = 0; a < 2; a++) begin
       gross_zero_l[a] <= nresolve(gross_zero_split_q[a]);
       gross_keep_l[a] <= nresolve(gross_keep_split_q[a]);
     end
     position_l <= qresolve(position_split_q);
-    qty_buy_l <= qresolve(qty_buy_split_q);
-    qty_sell_l <= qresolve(qty_sell_split_q);
     free_l <= free_q;
     for (int a = 0; a < 2; a++) net_after_l[a] <= net_after_q[a];
     one_zeroed_l <= one_zeroed_q;
-    own_buy_l <= own_buy_q;
-    own_sell_l <= own_sell_q;
     touch_l <= touch_q;
   end
 
@@ -251,15 +267,17 @@ module szp_exposure_exec_math
     after_two = select[1];
     free_selected = free_l[select];
     zeroed = free_selected || full;
-    account_exec_new.released_buy = released_buy_l;
-    account_exec_new.released_sell = released_sell_l;
+    account_exec_new.released_buy = released_buy_l[select];
+    account_exec_new.released_sell = released_sell_l[select];
     account_exec_new.net = net_l;
     account_exec_new.gross = zeroed ? gross_zero_l[after_two] : gross_keep_l[after_two];
     if (free_selected) begin
       position_exec_new = '0;
     end else begin
-      position_exec_new.released_buy = one_zeroed_l[after_two] ? own_buy_l : qty_buy_l;
-      position_exec_new.released_sell = one_zeroed_l[after_two] ? own_sell_l : qty_sell_l;
+      position_exec_new.released_buy =
+          one_zeroed_l[after_two] ? own_buy_l[select] : qty_buy_l[select];
+      position_exec_new.released_sell =
+          one_zeroed_l[after_two] ? own_sell_l[select] : qty_sell_l[select];
       position_exec_new.position = position_l;
       position_exec_new.net = net_after_l[after_two];
     end

@@ -14,6 +14,7 @@ module szp_exposure_order_math
     input capture_t two_ahead,
     input slot_delta_t one_delta,
     input capture_t one_ahead,
+    input logic one_accept,
     input logic one_full,
     input logic [1:0] one_zeroed,
     input noperand_t one_net_after,
@@ -121,6 +122,8 @@ module szp_exposure_order_math
     qsplit_t open_sell_qty;
     qsplit_t reach;
     qsplit_t reserve_qty;
+    logic one_alt;
+    logic own_alt;
 
     one_account = one_delta.exec_on && one_ahead.exec_account;
     one_pair = one_delta.exec_on && one_ahead.exec_pair;
@@ -132,17 +135,7 @@ module szp_exposure_order_math
     reserve = nplus(NZERO, own.order_on, own.reserve);
     reserve_qty = qplus(QZERO, own.order_on, own.reserve_qty);
 
-    // Released notional and net after the report of this slot
-    released_buy = nterm(base_account_exec.released_buy);
-    released_buy =
-        nplus(released_buy, one_account && !one_delta.release_sell, one_delta.release_notional);
-    released_buy =
-        nplus(released_buy, own_account && !exec_delta.release_sell, exec_delta.release_notional);
-    released_sell = nterm(base_account_exec.released_sell);
-    released_sell =
-        nplus(released_sell, one_account && one_delta.release_sell, one_delta.release_notional);
-    released_sell =
-        nplus(released_sell, own_account && exec_delta.release_sell, exec_delta.release_notional);
+    // Net after the report of this slot
     net = nterm(base_account_exec.net);
     net = nsigned(net, one_account && one_delta.fill_on, one_delta.fill_sell, one_delta.fill);
     net = nsigned(net, own_account && exec_delta.fill_on, exec_delta.fill_sell, exec_delta.fill);
@@ -154,6 +147,20 @@ module szp_exposure_order_math
 
     for (int c = 0; c < COMBOS; c++) begin
       after_one = (c % 2) == 1;
+
+      // Released notional after the report of this slot, with the replace variants taken
+      one_alt = (one_delta.release_alt_on[0] && c[1]) || (one_delta.release_alt_on[1] && one_accept);
+      own_alt = (exec_delta.release_alt_on[0] && c[0]) || (exec_delta.release_alt_on[1] && c[1]);
+      released_buy = nterm(base_account_exec.released_buy);
+      released_buy = nplus(released_buy, one_account && !one_delta.release_sell,
+                           nrelease(one_delta, one_alt));
+      released_buy = nplus(released_buy, own_account && !exec_delta.release_sell,
+                           nrelease(exec_delta, own_alt));
+      released_sell = nterm(base_account_exec.released_sell);
+      released_sell = nplus(released_sell, one_account && one_delta.release_sell,
+                            nrelease(one_delta, one_alt));
+      released_sell = nplus(released_sell, own_account && exec_delta.release_sell,
+                            nrelease(exec_delta, own_alt));
 
       // Open notional
       open_buy = nterm(base_account_order[c/2].reserved_buy);
@@ -218,18 +225,18 @@ module szp_exposure_order_math
       open_buy_qty = qplus(open_buy_qty, after_one && one_order_pair && !one_delta.order_sell,
                            one_delta.reserve_qty);
       open_buy_qty = qminus(open_buy_qty, 1'b1, base_position_exec.released_buy);
-      open_buy_qty =
-          qminus(open_buy_qty, one_pair && !one_delta.release_sell, one_delta.release_qty);
-      open_buy_qty =
-          qminus(open_buy_qty, own_pair && !exec_delta.release_sell, exec_delta.release_qty);
+      open_buy_qty = qminus(open_buy_qty, one_pair && !one_delta.release_sell,
+                            qrelease(one_delta, one_alt));
+      open_buy_qty = qminus(open_buy_qty, own_pair && !exec_delta.release_sell,
+                            qrelease(exec_delta, own_alt));
       open_sell_qty = qterm(base_position_order[c/2].reserved_sell);
       open_sell_qty = qplus(open_sell_qty, after_one && one_order_pair && one_delta.order_sell,
                             one_delta.reserve_qty);
       open_sell_qty = qminus(open_sell_qty, 1'b1, base_position_exec.released_sell);
-      open_sell_qty =
-          qminus(open_sell_qty, one_pair && one_delta.release_sell, one_delta.release_qty);
-      open_sell_qty =
-          qminus(open_sell_qty, own_pair && exec_delta.release_sell, exec_delta.release_qty);
+      open_sell_qty = qminus(open_sell_qty, one_pair && one_delta.release_sell,
+                             qrelease(one_delta, one_alt));
+      open_sell_qty = qminus(open_sell_qty, own_pair && exec_delta.release_sell,
+                             qrelease(exec_delta, own_alt));
       for (int v = 0; v < VARIANTS; v++) begin
         qsplit_t held;
         held = qsigned(

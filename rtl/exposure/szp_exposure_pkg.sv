@@ -116,6 +116,9 @@ package szp_exposure_pkg;
     logic release_sell;
     notional_t release_notional;
     qty_t release_qty;
+    logic [1:0] release_alt_on;
+    notional_t release_notional_alt;
+    qty_t release_qty_alt;
     logic fill_on;
     logic fill_sell;
     notional_t fill;
@@ -291,6 +294,17 @@ package szp_exposure_pkg;
         compress(level_d[2*LEDGER_QTY_W-1:LEDGER_QTY_W], level_d[LEDGER_QTY_W-1:0], correction);
     sum_is_zero = pair_is_zero(level_d[2*LEDGER_QTY_W-1:LEDGER_QTY_W], level_d[LEDGER_QTY_W-1:0]);
   endfunction
+
+  // Release of a report when the replace it depends on is accepted or not
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic notional_t nrelease(input slot_delta_t delta, input logic accepted);
+    nrelease = accepted ? delta.release_notional_alt : delta.release_notional;
+  endfunction
+
+  function automatic qty_t qrelease(input slot_delta_t delta, input logic accepted);
+    qrelease = accepted ? delta.release_qty_alt : delta.release_qty;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Widen a stored quantity or notional
   function automatic qty_t qwiden(input logic [POSITION_W-1:0] value);

@@ -14,12 +14,15 @@ interface szp_order_ctx_if (
   logic [HANDLE_W-1:0] handle;
   logic [GEN_W-1:0] generation;
 
+  // Live order that the record at L matched, zero when none
+  order_rec_t matched;
+
   modport order_table(
       output risk_check, output sell, output reserve_delta, output qty_delta,
-      output handle, output generation
+      output handle, output generation, output matched
   );
   modport user(
       input risk_check, input sell, input reserve_delta, input qty_delta,
-      input handle, input generation
+      input handle, input generation, input matched
   );
 endinterface

@@ -19,6 +19,15 @@ module szp_exec
 );
   localparam int unsigned INDEX_W = (NUM_HANDLES > 1) ? $clog2(NUM_HANDLES) : 1;
 
+  // What a report does to its order on one view of it
+  typedef struct packed {
+    logic live;
+    logic answers_replace;
+    logic answers_cancel;
+    logic changed;
+    logic [ANOMALY_W-1:0] anomaly;
+  } outcome_t;
+
   typedef struct {
     // Report
     logic valid;
@@ -63,24 +72,34 @@ module szp_exec
     terms_t pending_terms;
     logic candidate;
     logic [2:0] candidate_distance;
+    logic near;
+    logic near_replace;
+    logic [1:0] near_distance;
+    terms_t near_terms;
+    logic split;
+    logic candidate_behind;
+    outcome_t outcome_alt;
     exec_half_t row;
     logic [ANOMALY_W-1:0] anomaly;
 
     // Quantities at stage 4
     logic [QTY_W-1:0] leaves_current;
     logic [QTY_W-1:0] leaves_pending;
+    logic [QTY_W-1:0] leaves_near;
     after_e choice;
     after_e choice_accepted;
 
     // Products and reservations
     logic [7:0][31:0] products_current;
     logic [7:0][31:0] products_pending;
+    logic [7:0][31:0] products_near;
     logic [NOTIONAL_W-1:0] reserved_before;
     logic [QTY_W-1:0] reserved_qty_before;
     logic [NOTIONAL_W-1:0] reserved_before_accepted;
     logic [QTY_W-1:0] reserved_qty_before_accepted;
     logic [NOTIONAL_W-1:0] product_current;
     logic [NOTIONAL_W-1:0] product_pending;
+    logic [NOTIONAL_W-1:0] product_near;
     logic [NOTIONAL_W-1:0] release_current;
     logic [NOTIONAL_W-1:0] release_pending;
     logic [NOTIONAL_W-1:0] release_current_accepted;
@@ -91,6 +110,15 @@ module szp_exec
     logic [QTY_W-1:0] reserved_qty_prior;
     logic [NOTIONAL_W-1:0] fill_notional;
     logic position_full;
+
+    // Outcome if the near request is accepted
+    logic [NOTIONAL_W-1:0] alt_released;
+    logic [QTY_W-1:0] alt_release_qty;
+    logic [NOTIONAL_W-1:0] alt_reserved;
+    logic [QTY_W-1:0] alt_reserved_qty;
+    logic alt_closed;
+    logic [NOTIONAL_W-1:0] alt_prior;
+    logic [QTY_W-1:0] alt_prior_qty;
   } exe_rec_t;
 
   // Each step reads only some fields of the record
@@ -124,6 +152,55 @@ module szp_exec
     if (xw.valid && xw.handle == rec.handle) result.copy.exec = xw.row;
     return result;
   endfunction
+
+  // Take the near request's outcome once its accept is known
+  function automatic exe_rec_t settle(input exe_rec_t rec, input int stage);
+    exe_rec_t result;
+    int unsigned at;
+    result = rec;
+    at = 32'(stage) + 32'(rec.near_distance);
+    if (rec.near && at > STAGE_LEDGER) begin
+      if (of[at].accepted) begin
+        result.released = rec.alt_released;
+        result.release_qty = rec.alt_release_qty;
+        result.row.reserved = rec.alt_reserved;
+        result.row.reserved_qty = rec.alt_reserved_qty;
+        result.row.closed = rec.alt_closed;
+      end
+      result.near = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Liveness, answers and flags of a report at stage 3, from a few state fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic outcome_t outcome_of(input exe_rec_t rec, input logic matched,
+                                          input order_state_t state);
+    outcome_t result;
+    result.live = matched && state.live;
+    result.answers_replace = result.live && (rec.is_replaced || rec.is_replace_rejected)
+        && state.replace_pending;
+    result.answers_cancel = result.live && rec.is_cancel_rejected && state.cancel_pending;
+    result.changed = rec.valid && result.live && (rec.is_fill || rec.is_close
+        || result.answers_replace || result.answers_cancel);
+    result.anomaly = '0;
+    if (rec.valid) begin
+      if (!matched) begin
+        if (rec.is_fill) result.anomaly[ANOMALY_UNATTRIBUTED] = 1'b1;
+        else result.anomaly[ANOMALY_UNKNOWN] = 1'b1;
+      end else if (!result.live) begin
+        if (rec.is_fill) result.anomaly[ANOMALY_LATE_FILL] = 1'b1;
+        else result.anomaly[ANOMALY_UNEXPECTED] = 1'b1;
+      end else if ((rec.is_replaced || rec.is_replace_rejected) && !state.replace_pending) begin
+        result.anomaly[ANOMALY_UNEXPECTED] = 1'b1;
+      end else if (rec.is_cancel_rejected && !state.cancel_pending) begin
+        result.anomaly[ANOMALY_UNEXPECTED] = 1'b1;
+      end
+    end
+    if (rec.malformed) result.anomaly[ANOMALY_MALFORMED] = 1'b1;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Decode the report
   always_comb begin
@@ -196,14 +273,18 @@ module szp_exec
     exe_rec_t rec;
     order_half_t order;
     exec_half_t exec;
+    exec_half_t exec_alt;
     // Each step reads only some fields of the record
     /* verilator lint_off UNUSEDSIGNAL */
     order_state_t state;
+    order_state_t state_alt;
+    exe_rec_t ahead_rec;
     /* verilator lint_on UNUSEDSIGNAL */
     logic identity;
     logic term_after;
     logic [2:0] distance;
     terms_t candidate_terms;
+    outcome_t outcome;
 
     rec   = track(ex[3], order_write, exec_write);
     order = ex[3].copy.order;
@@ -211,12 +292,26 @@ module szp_exec
 
     // Take the newest pending execution row for the handle; a report four slots ahead
     // settles its closure in this cycle, once the replace ahead of it is decided
+    exec_alt = exec;
+    ahead_rec = ex[3];
+    rec.split = 1'b0;
     for (int j = EXEC_LAST - 3; j >= 1; j--) begin
       if (ex[3].ahead[j] && ex[3+j].valid && ex[3+j].changed) begin
-        exec = (j == 4) ? settled_row : ex[3+j].row;
+        ahead_rec = settle(ex[3+j], 3 + j);
+        exec = (j == 4) ? settled_row : ahead_rec.row;
+        exec_alt = exec;
+        rec.split = 1'b0;
+        if (j >= 5 && ahead_rec.near && 32'(3 + j) + 32'(ahead_rec.near_distance) == STAGE_LEDGER)
+        begin
+          exec_alt.closed = ahead_rec.alt_closed;
+          exec_alt.reserved = ahead_rec.alt_reserved;
+          exec_alt.reserved_qty = ahead_rec.alt_reserved_qty;
+          rec.split = 1'b1;
+        end
       end
     end
     state = derive(order, exec);
+    state_alt = derive(order, exec_alt);
 
     // Find a replace of the handle four to seven slots ahead
     rec.candidate = 1'b0;
@@ -232,20 +327,44 @@ module szp_exec
     end
     rec.candidate_distance = distance;
 
+    // A report of the handle between the candidate and this one is in the copy by stage 5
+    rec.candidate_behind = rec.candidate && distance == 3'd7 && ex[3].ahead[6] && ex[9].valid
+        && ex[9].changed;
+
+    // Find a replace or cancel of the handle one to three slots ahead, still undecided at
+    // stage 8
+    rec.near = 1'b0;
+    rec.near_replace = 1'b0;
+    rec.near_distance = 2'd0;
+    rec.near_terms = '0;
+    // A gate cancel can sit next to a client replace, and the replace takes precedence
+    // because only it moves the reservation
+    for (int j = NEAR_WINDOW; j >= 1; j--) begin
+      if (of[3+j].valid && (of[3+j].is_replace || (of[3+j].is_cancel && !rec.near_replace))
+          && of[3+j].target && of[3+j].session == ex[3].session
+          && of[3+j].handle == ex[3].handle) begin
+        rec.near = 1'b1;
+        rec.near_replace = of[3+j].is_replace;
+        rec.near_distance = 2'(j);
+        rec.near_terms = of[3+j].is_replace ? of[3+j].terms : '0;
+      end
+    end
+
     // Match handle, generation, session, client order ID, account and instrument
     identity = order.generation == ex[3].generation && order.session == ex[3].session
         && order.coid == ex[3].coid && order.account == ex[3].account
         && order.instrument == ex[3].instrument;
     rec.matched = ex[3].valid && ex[3].handle_ok && !ex[3].reallocated && order.valid && identity;
-    rec.live = rec.matched && state.live;
+    outcome = outcome_of(ex[3], rec.matched, state);
+    rec.outcome_alt = outcome_of(ex[3], rec.matched, state_alt);
+    rec.live = outcome.live;
+    rec.answers_replace = outcome.answers_replace;
+    rec.answers_cancel = outcome.answers_cancel;
+    rec.changed = outcome.changed;
+    rec.anomaly = outcome.anomaly;
     rec.sell = rec.matched ? order.sell : ex[3].report_sell;
     rec.replace_pending = state.replace_pending;
     rec.cancel_pending = state.cancel_pending;
-    rec.answers_replace = rec.live && (ex[3].is_replaced || ex[3].is_replace_rejected)
-        && state.replace_pending;
-    rec.answers_cancel = rec.live && ex[3].is_cancel_rejected && state.cancel_pending;
-    rec.changed = rec.live && (ex[3].is_fill || ex[3].is_close || rec.answers_replace
-        || rec.answers_cancel);
     rec.filled = state.filled;
 
     // Terms after the report and the terms of a pending replace
@@ -263,24 +382,6 @@ module szp_exec
     rec.row.cancel_response = state.cancel_response ^ rec.answers_cancel;
     rec.row.filled = state.filled;
 
-    // Flag the report
-    rec.anomaly = '0;
-    if (ex[3].valid) begin
-      if (!rec.matched) begin
-        if (ex[3].is_fill) rec.anomaly[ANOMALY_UNATTRIBUTED] = 1'b1;
-        else rec.anomaly[ANOMALY_UNKNOWN] = 1'b1;
-      end else if (!rec.live) begin
-        if (ex[3].is_fill) rec.anomaly[ANOMALY_LATE_FILL] = 1'b1;
-        else rec.anomaly[ANOMALY_UNEXPECTED] = 1'b1;
-      end else if ((ex[3].is_replaced || ex[3].is_replace_rejected) && !state.replace_pending) begin
-        rec.anomaly[ANOMALY_UNEXPECTED] = 1'b1;
-      end else if (ex[3].is_cancel_rejected && !state.cancel_pending) begin
-        rec.anomaly[ANOMALY_UNEXPECTED] = 1'b1;
-      end
-    end
-    if (ex[3].malformed) rec.anomaly[ANOMALY_MALFORMED] = 1'b1;
-    if (!ex[3].valid) rec.changed = 1'b0;
-
     rec.fill_notional = fill_product;
     next[4] = rec;
   end
@@ -292,33 +393,49 @@ module szp_exec
     logic [QTY_W-1:0] leaves_before;
     logic replace_after;
     logic cancel_after;
+    exe_rec_t view;
 
-    rec = track(ex[4], order_write, exec_write);
-    fill = (ex[4].changed && ex[4].is_fill) ? ex[4].quantity : '0;
-    leaves_before = leaves_of(ex[4].before_quantity, ex[4].filled, '0);
-    rec.leaves_current = leaves_of(ex[4].current_terms.quantity, ex[4].filled, fill);
-    rec.leaves_pending = leaves_of(ex[4].pending_terms.quantity, ex[4].filled, fill);
-    rec.row.filled = add_fill(ex[4].filled, fill);
+    // Settle the view of a report ahead whose own replace or cancel is now decided
+    view = ex[4];
+    if (ex[4].split && of[11].accepted) begin
+      view.live = ex[4].outcome_alt.live;
+      view.answers_replace = ex[4].outcome_alt.answers_replace;
+      view.answers_cancel = ex[4].outcome_alt.answers_cancel;
+      view.changed = ex[4].outcome_alt.changed;
+      view.anomaly = ex[4].outcome_alt.anomaly;
+      view.row.replace_response = ex[4].row.replace_response ^ ex[4].answers_replace
+          ^ ex[4].outcome_alt.answers_replace;
+      view.row.cancel_response = ex[4].row.cancel_response ^ ex[4].answers_cancel
+          ^ ex[4].outcome_alt.answers_cancel;
+    end
+
+    rec = track(view, order_write, exec_write);
+    fill = (view.changed && view.is_fill) ? view.quantity : '0;
+    leaves_before = leaves_of(view.before_quantity, view.filled, '0);
+    rec.leaves_current = leaves_of(view.current_terms.quantity, view.filled, fill);
+    rec.leaves_pending = leaves_of(view.pending_terms.quantity, view.filled, fill);
+    rec.leaves_near = leaves_of(view.near_terms.quantity, view.filled, fill);
+    rec.row.filled = add_fill(view.filled, fill);
 
     // Estimate closure; stage 7 refines it
-    replace_after = ex[4].replace_pending ^ ex[4].answers_replace;
-    cancel_after = ex[4].cancel_pending ^ ex[4].answers_cancel;
-    rec.row.closed = ex[4].live && (ex[4].is_close
+    replace_after = view.replace_pending ^ view.answers_replace;
+    cancel_after = view.cancel_pending ^ view.answers_cancel;
+    rec.row.closed = view.live && (view.is_close
         || (rec.leaves_current == '0 && !replace_after && !cancel_after));
 
-    if (ex[4].live && ex[4].is_fill && ex[4].quantity > leaves_before) begin
+    if (view.live && view.is_fill && view.quantity > leaves_before) begin
       rec.anomaly[ANOMALY_OVERFILL] = 1'b1;
     end
 
     // Reservation rule without and with the candidate replace
-    if (!ex[4].changed) rec.choice = AFTER_KEEP;
-    else if (ex[4].is_fill) rec.choice = ex[4].replace_pending ? AFTER_LARGER : AFTER_CURRENT;
-    else if (ex[4].is_close) rec.choice = AFTER_ZERO;
-    else if (ex[4].answers_replace) rec.choice = AFTER_CURRENT;
+    if (!view.changed) rec.choice = AFTER_KEEP;
+    else if (view.is_fill) rec.choice = view.replace_pending ? AFTER_LARGER : AFTER_CURRENT;
+    else if (view.is_close) rec.choice = AFTER_ZERO;
+    else if (view.answers_replace) rec.choice = AFTER_CURRENT;
     else rec.choice = AFTER_KEEP;
 
-    if (ex[4].live && ex[4].is_fill) rec.choice_accepted = AFTER_LARGER;
-    else if (ex[4].live && ex[4].is_close) rec.choice_accepted = AFTER_ZERO;
+    if (view.live && view.is_fill) rec.choice_accepted = AFTER_LARGER;
+    else if (view.live && view.is_close) rec.choice_accepted = AFTER_ZERO;
     else rec.choice_accepted = AFTER_KEEP;
 
     next[5] = rec;
@@ -335,6 +452,7 @@ module szp_exec
     rec = track(ex[5], order_write, exec_write);
     rec.products_current = partial_products(ex[5].current_terms.magnitude, ex[5].leaves_current);
     rec.products_pending = partial_products(ex[5].pending_terms.magnitude, ex[5].leaves_pending);
+    rec.products_near = partial_products(ex[5].near_terms.magnitude, ex[5].leaves_near);
 
     // Newest reservation: a pending report three to five slots ahead, else the copy
     state = derive(ex[5].copy.order, ex[5].copy.exec);
@@ -342,8 +460,8 @@ module szp_exec
     rec.reserved_qty_before = state.reserved_qty;
     for (int j = 5; j >= 3; j--) begin
       if (ex[5].ahead[j] && ex[5+j].valid && ex[5+j].changed) begin
-        rec.reserved_before = ex[5+j].row.reserved;
-        rec.reserved_qty_before = ex[5+j].row.reserved_qty;
+        rec.reserved_before = settle(ex[5+j], 5 + j).row.reserved;
+        rec.reserved_qty_before = settle(ex[5+j], 5 + j).row.reserved_qty;
       end
     end
 
@@ -351,7 +469,7 @@ module szp_exec
     rec.reserved_before_accepted = rec.reserved_before;
     rec.reserved_qty_before_accepted = rec.reserved_qty_before;
     for (int j = 4; j <= 7; j++) begin
-      if (ex[5].candidate && 32'(ex[5].candidate_distance) == j) begin
+      if (ex[5].candidate && !ex[5].candidate_behind && 32'(ex[5].candidate_distance) == j) begin
         rec.reserved_before_accepted = of[5+j].reserved_after;
         rec.reserved_qty_before_accepted = of[5+j].reserved_qty_after;
       end
@@ -365,6 +483,7 @@ module szp_exec
     rec = track(ex[6], order_write, exec_write);
     rec.product_current = product_sum(ex[6].products_current);
     rec.product_pending = product_sum(ex[6].products_pending);
+    rec.product_near = product_sum(ex[6].products_near);
     rec.release_current = ex[6].reserved_before - product_sum(ex[6].products_current);
     rec.release_pending = ex[6].reserved_before - product_sum(ex[6].products_pending);
     rec.release_current_accepted = ex[6].reserved_before_accepted -
@@ -385,6 +504,11 @@ module szp_exec
     logic [QTY_W-1:0] after_qty;
     logic replace_after;
     logic cancel_after;
+    logic [NOTIONAL_W-1:0] near_prior;
+    logic [QTY_W-1:0] near_prior_qty;
+    logic [NOTIONAL_W-1:0] near_current;
+    logic [NOTIONAL_W-1:0] near_pending;
+    logic [QTY_W-1:0] near_after_qty;
 
     rec = track(ex[7], order_write, exec_write);
     accepted = 1'b0;
@@ -425,13 +549,53 @@ module szp_exec
     rec.row.closed = ex[7].live && (ex[7].is_close
         || (ex[7].leaves_current == '0 && !replace_after && !cancel_after));
     settled_row = rec.row;
+
+    // An accepted near request keeps a filled order open, because the venue cannot have
+    // answered it yet, and a near replace also sets the reservation the report starts from
+    near_prior = '0;
+    near_prior_qty = '0;
+    for (int j = 1; j <= NEAR_WINDOW; j++) begin
+      if (32'(ex[7].near_distance) == j) begin
+        near_prior = of[7+j].reserved_after;
+        near_prior_qty = of[7+j].reserved_qty_after;
+      end
+    end
+    near_current = near_prior - ex[7].product_current;
+    near_pending = near_prior - ex[7].product_near;
+    case (ex[7].choice_accepted)
+      AFTER_LARGER: begin
+        rec.alt_released = (ex[7].product_current >= ex[7].product_near) ? near_current
+            : near_pending;
+      end
+      AFTER_ZERO: rec.alt_released = near_prior;
+      default: rec.alt_released = '0;
+    endcase
+    rec.alt_reserved = notional_after(ex[7].choice_accepted, near_prior, ex[7].product_current,
+                                      ex[7].product_near);
+    near_after_qty = quantity_after(ex[7].choice_accepted, near_prior_qty, ex[7].leaves_current,
+                                    ex[7].leaves_near);
+    rec.alt_reserved_qty = near_after_qty;
+    rec.alt_release_qty = near_prior_qty - near_after_qty;
+    rec.alt_closed = ex[7].live && ex[7].is_close;
+    rec.alt_prior = near_prior;
+    rec.alt_prior_qty = near_prior_qty;
+
+    // A near cancel changes only the closure
+    if (!ex[7].near_replace) begin
+      rec.alt_released = rec.released;
+      rec.alt_release_qty = rec.release_qty;
+      rec.alt_reserved = rec.row.reserved;
+      rec.alt_reserved_qty = rec.row.reserved_qty;
+      rec.alt_prior = prior;
+      rec.alt_prior_qty = prior_qty;
+    end
     next[8] = rec;
   end
 
-  // Carry to L
+  // Carry to L, settling the near request as its accept arrives
   always_comb begin
-    next[9] = track(ex[8], order_write, exec_write);
-    next[10] = track(ex[9], order_write, exec_write);
+    next[9] = track(settle(ex[8], 8), order_write, exec_write);
+    next[10] = track(settle(ex[9], 9), order_write, exec_write);
     next[10].position_full = lookup.exe_position_full;
   end
 
@@ -447,11 +611,23 @@ module szp_exec
     end
   end
 
-  // Ledger change at stage 8
+  // Ledger change at stage 8, with the outcome of a replace one or two slots ahead
+  always_comb begin
+    exe_rec_t rec;
+    rec = settle(ex[8], 8);
+    delta.release_notional = ex[8].valid ? rec.released : '0;
+    delta.release_qty = ex[8].valid ? POSITION_W'(rec.release_qty) : '0;
+    delta.release_alt_on = '0;
+    delta.release_alt_on[0] = ex[8].valid && rec.near && ex[8].near_replace
+        && ex[8].near_distance == 2'd1;
+    delta.release_alt_on[1] = ex[8].valid && rec.near && ex[8].near_replace
+        && ex[8].near_distance == 2'd2;
+    delta.release_notional_alt = delta.release_alt_on != '0 ? rec.alt_released : '0;
+    delta.release_qty_alt = delta.release_alt_on != '0 ? POSITION_W'(rec.alt_release_qty) : '0;
+  end
+
   assign delta.apply = ex[8].valid;
   assign delta.sell = ex[8].valid && ex[8].sell;
-  assign delta.release_notional = ex[8].valid ? ex[8].released : '0;
-  assign delta.release_qty = ex[8].valid ? POSITION_W'(ex[8].release_qty) : '0;
   assign delta.fill = ex[8].valid && ex[8].is_fill;
   assign delta.fill_qty = ex[8].valid ? ex[8].quantity : '0;
   assign delta.fill_notional = ex[8].valid ? ex[8].fill_notional : '0;
@@ -459,6 +635,7 @@ module szp_exec
 
   // Apply the report at L on the exact state
   always_comb begin
+    exe_rec_t rec;
     order_half_t order;
     // Each step reads only some fields of the record
     /* verilator lint_off UNUSEDSIGNAL */
@@ -477,6 +654,7 @@ module szp_exec
     logic closed;
     exec_half_t row;
 
+    rec = settle(ex[10], 10);
     order = ex[10].copy.order;
     state = derive(order, ex[10].copy.exec);
     matched = ex[10].valid && ex[10].matched && !ex[10].reallocated;
@@ -500,8 +678,8 @@ module szp_exec
     row.closed = closed;
     row.filled = add_fill(state.filled, fill);
     row.reserve_seen = order.reserve_toggle;
-    row.reserved = ex[10].row.reserved;
-    row.reserved_qty = ex[10].row.reserved_qty;
+    row.reserved = rec.row.reserved;
+    row.reserved_qty = rec.row.reserved_qty;
 
     link.exec_write.valid = live && (ex[10].is_fill || ex[10].is_close || answers_replace
         || answers_cancel);
@@ -536,13 +714,18 @@ module szp_exec
 
   // Publish the lane for the order table
   always_comb begin
+    exe_rec_t rec;
     for (int s = 1; s <= EXEC_LAST; s++) begin
+      rec = settle(ex[s], s);
       link.exec_fwd[s].valid = ex[s].valid;
       link.exec_fwd[s].session = ex[s].session;
       link.exec_fwd[s].handle = ex[s].handle;
       link.exec_fwd[s].generation = ex[s].generation;
       link.exec_fwd[s].changed = ex[s].valid && ex[s].changed;
-      link.exec_fwd[s].row = ex[s].row;
+      link.exec_fwd[s].row = rec.row;
+      link.exec_fwd[s].near_open = s >= 8 && rec.near;
+      link.exec_fwd[s].near_distance = ex[s].near_distance;
+      link.exec_fwd[s].alt_closed = ex[s].alt_closed;
       link.exec_fwd[s].choice = ex[s].choice;
       link.exec_fwd[s].reserved_before = ex[s].reserved_before;
       link.exec_fwd[s].reserved_qty_before = ex[s].reserved_qty_before;

@@ -7,8 +7,8 @@ package szp_order_pkg;
   localparam int unsigned ORDER_LAST = 14;
   localparam int unsigned EXEC_LAST = 10;
 
-  // Replace window for builds with fewer than four sessions
-  localparam int unsigned RACE_WINDOW = 3;
+  // Replaces of a report's own session still undecided when it reaches stage 8
+  localparam int unsigned NEAR_WINDOW = 3;
 
   typedef struct packed {
     logic [QTY_W-1:0]   quantity;
@@ -25,6 +25,7 @@ package szp_order_pkg;
     logic sell;
     logic [COID_W-1:0] coid;
     terms_t [1:0] terms;
+    logic [1:0] negative;
     logic replace_request;
     logic cancel_request;
     logic reserve_toggle;
@@ -94,6 +95,7 @@ package szp_order_pkg;
     logic is_new;
     logic is_cancel;
     logic is_replace;
+    logic gate;
     logic [SESSION_W-1:0] session;
     logic target;
     logic [HANDLE_W-1:0] handle;
@@ -111,6 +113,9 @@ package szp_order_pkg;
     logic [GEN_W-1:0] generation;
     logic changed;
     exec_half_t row;
+    logic near_open;
+    logic [1:0] near_distance;
+    logic alt_closed;
     after_e choice;
     logic [NOTIONAL_W-1:0] reserved_before;
     logic [QTY_W-1:0] reserved_qty_before;

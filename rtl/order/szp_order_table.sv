@@ -4,8 +4,7 @@ module szp_order_table
   import szp_pkg::*;
   import szp_order_pkg::*;
 #(
-    parameter int unsigned NUM_SESSIONS = 4,
-    parameter int unsigned NUM_HANDLES  = 65536
+    parameter int unsigned NUM_HANDLES = 65536
 ) (
     input logic clk,
     input logic rst,
@@ -33,6 +32,7 @@ module szp_order_table
     logic is_new;
     logic is_cancel;
     logic is_replace;
+    logic gate;
     logic [SESSION_W-1:0] session;
     logic [COID_W-1:0] coid;
     logic [ACCOUNT_FIELD_W-1:0] account;
@@ -41,6 +41,7 @@ module szp_order_table
     logic side_ok;
     logic [QTY_W-1:0] quantity;
     logic [PRICE_W-1:0] magnitude;
+    logic negative;
     logic [KEY_LAST:1] key_new;
     logic [NOTIONAL_W-1:0] product;
 
@@ -66,7 +67,8 @@ module szp_order_table
     logic [QTY_W-1:0] reserved_qty_after;
 
     // Decision
-    logic matched;
+    logic [3:0] matched;
+    logic depends;
     logic [3:0][REASON_W-1:0] reasons;
     logic accepted;
   } ord_rec_t;
@@ -207,6 +209,7 @@ module szp_order_table
     entry.is_new = slot.ord.msg_type == TYPE_NEW;
     entry.is_cancel = slot.ord.msg_type == TYPE_CANCEL;
     entry.is_replace = slot.ord.msg_type == TYPE_REPLACE;
+    entry.gate = entry.is_cancel && slot.ord.flags[FLAG_GATE_CANCEL];
     entry.session = slot.session;
     entry.coid = slot.ord.coid;
     entry.account = slot.ord.account;
@@ -215,11 +218,19 @@ module szp_order_table
     entry.side_ok = slot.ord.side == SIDE_BUY || slot.ord.side == SIDE_SELL;
     entry.quantity = slot.ord.quantity;
     entry.magnitude = price_magnitude(slot.ord.price);
+    entry.negative = slot.ord.price[PRICE_W-1];
     for (int j = 1; j <= int'(KEY_LAST); j++) begin
       entry.key_new[j] = od[j].valid && od[j].is_new && od[j].session == slot.session
           && od[j].coid == slot.ord.coid;
     end
-    if (!entry.valid) entry.key_new = '0;
+    if (!entry.valid || entry.gate) entry.key_new = '0;
+
+    // A gate cancel names its order by handle and generation
+    if (entry.valid && entry.gate) begin
+      entry.target = 32'(slot.ord.handle) < NUM_HANDLES;
+      entry.handle = slot.ord.handle;
+      entry.lookup_generation = slot.ord.generation;
+    end
     if (entry.readback) begin
       entry.target = 32'(slot.rb_index) < NUM_HANDLES;
       entry.handle = HANDLE_W'(slot.rb_index);
@@ -238,7 +249,7 @@ module szp_order_table
   always_comb begin
     order_rd_en = 1'b0;
     order_rd_index = index_of(od[3].handle);
-    if (od[3].readback) begin
+    if (od[3].readback || (od[3].valid && od[3].gate)) begin
       order_rd_en = od[3].target;
     end else if (od[3].valid && !od[3].switched && lookup.ord_coid_hit
                  && 32'(lookup.ord_coid_handle) < NUM_HANDLES) begin
@@ -260,7 +271,7 @@ module szp_order_table
     // Take the lookup result and catch the write that the read misses
     rec = od[3];
     rec.product = new_product;
-    if (od[3].valid && !od[3].switched) begin
+    if (od[3].valid && !od[3].switched && !od[3].gate) begin
       rec.target = order_rd_en;
       rec.handle = lookup.ord_coid_handle;
       rec.lookup_generation = lookup.ord_coid_generation;
@@ -417,7 +428,7 @@ module szp_order_table
     next[8] = rec;
   end
 
-  // Stage 8: verdict
+  // Stage 8: verdict for each outcome of the two slots ahead
   always_comb begin
     // Each step reads only some fields of the record
     /* verilator lint_off UNUSEDSIGNAL */
@@ -429,65 +440,77 @@ module szp_order_table
     /* verilator lint_off UNUSEDSIGNAL */
     order_state_t state;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic identity;
     logic live;
     logic mismatch;
-    logic race;
+    logic cancel_pending;
+    logic [1:0] cancel_ahead;
     reason_e reason;
     logic [1:0] need;
     logic new_two_ahead;
     logic new_one_ahead;
 
-    rec   = follow(od[8], 8, order_write, exec_write);
+    rec = follow(od[8], 8, order_write, exec_write);
     order = od[8].copy.order;
-    exec  = od[8].copy.exec;
-    for (int j = 2; j >= 0; j--) begin
-      if (od[8].ahead[j] && !od[8].switched && xf[8+j].changed) exec = xf[8+j].row;
+    if (od[8].gate) begin
+      identity = order.generation == od[8].lookup_generation;
+    end else begin
+      identity = order.session == od[8].session && order.coid == od[8].coid
+          && (od[8].switched || order.generation == od[8].lookup_generation);
     end
-    state = derive(order, exec);
+    mismatch = !od[8].gate && (order.account != od[8].account
+        || order.instrument != od[8].instrument || order.sell != od[8].sell || !od[8].side_ok);
 
-    live = od[8].target && order.valid && order.session == od[8].session
-        && order.coid == od[8].coid
-        && (od[8].switched || order.generation == od[8].lookup_generation) && state.live;
-    mismatch = order.account != od[8].account || order.instrument != od[8].instrument
-        || order.sell != od[8].sell || !od[8].side_ok;
-
-    // Reports of this session for the order in the next slots race a replace
-    race = 1'b0;
-    if (NUM_SESSIONS < 4) begin
-      for (int k = 1; k <= int'(RACE_WINDOW); k++) begin
-        if (xf[8-k].valid && xf[8-k].session == od[8].session && xf[8-k].handle == od[8].handle
-            && xf[8-k].generation == order.generation) begin
-          race = 1'b1;
-        end
-      end
+    // Cancels of the order one and two slots ahead, still undecided
+    for (int k = 0; k < 2; k++) begin
+      cancel_ahead[k] = od[9+k].valid && od[9+k].is_cancel && od[9+k].target
+          && od[9+k].handle == od[8].handle && !od[8].switched;
     end
 
-    rec.matched = live;
-    reason = REASON_NONE;
-    if (od[8].is_new) begin
-      if (live) reason = REASON_DUPLICATE_COID;
-    end else if (od[8].is_cancel) begin
-      if (!live) reason = REASON_UNKNOWN_ORDER;
-      else if (mismatch) reason = REASON_ORDER_MISMATCH;
-      else if (state.cancel_pending) reason = REASON_CANCEL_PENDING;
-    end else if (od[8].is_replace) begin
-      if (!live) reason = REASON_UNKNOWN_ORDER;
-      else if (mismatch) reason = REASON_ORDER_MISMATCH;
-      else if (state.cancel_pending) reason = REASON_CANCEL_PENDING;
-      else if (state.replace_pending || race) reason = REASON_REPLACE_PENDING;
-      else if (od[8].quantity <= state.filled) reason = REASON_QTY_BELOW_FILLED;
-    end
-
-    // Handle capacity for each outcome of the two slots ahead
     new_two_ahead = od[10].valid && od[10].is_new;
     new_one_ahead = od[9].valid && od[9].is_new;
+    rec.depends = cancel_ahead != '0;
     for (int c = 0; c < 4; c++) begin
-      need = 2'd1 + 2'(c[1] && new_two_ahead) + 2'(c[0] && new_one_ahead);
-      rec.reasons[c] = reason;
-      if (reason == REASON_NONE && od[8].is_new && available < COUNT_W'(need)) begin
-        rec.reasons[c] = REASON_CAPACITY_ORDERS;
+      // A report ahead whose own replace or cancel is undecided closes the order only
+      // when that request is rejected
+      exec = od[8].copy.exec;
+      for (int j = 2; j >= 0; j--) begin
+        if (od[8].ahead[j] && !od[8].switched && xf[8+j].changed) begin
+          exec = xf[8+j].row;
+          if (xf[8+j].near_open && ((j + int'(xf[8+j].near_distance) == 1 && c[0])
+              || (j + int'(xf[8+j].near_distance) == 2 && c[1]))) begin
+            exec.closed = xf[8+j].alt_closed;
+            rec.depends = 1'b1;
+          end
+        end
       end
-      if (!od[8].valid) rec.reasons[c] = REASON_NONE;
+      state = derive(order, exec);
+      live = od[8].target && order.valid && identity && state.live;
+      cancel_pending = state.cancel_pending || (c[0] && cancel_ahead[0])
+          || (c[1] && cancel_ahead[1]);
+
+      reason = REASON_NONE;
+      if (od[8].is_new) begin
+        if (live) reason = REASON_DUPLICATE_COID;
+      end else if (od[8].is_cancel) begin
+        if (!live) reason = REASON_UNKNOWN_ORDER;
+        else if (mismatch) reason = REASON_ORDER_MISMATCH;
+        else if (cancel_pending) reason = REASON_CANCEL_PENDING;
+      end else if (od[8].is_replace) begin
+        if (!live) reason = REASON_UNKNOWN_ORDER;
+        else if (mismatch) reason = REASON_ORDER_MISMATCH;
+        else if (cancel_pending) reason = REASON_CANCEL_PENDING;
+        else if (state.replace_pending) reason = REASON_REPLACE_PENDING;
+        else if (od[8].quantity <= state.filled) reason = REASON_QTY_BELOW_FILLED;
+      end
+
+      // Handle capacity
+      need = 2'd1 + 2'(c[1] && new_two_ahead) + 2'(c[0] && new_one_ahead);
+      if (reason == REASON_NONE && od[8].is_new && available < COUNT_W'(need)) begin
+        reason = REASON_CAPACITY_ORDERS;
+      end
+      rec.matched[c] = od[8].valid && live;
+      rec.reasons[c] = od[8].valid ? reason : REASON_NONE;
     end
     next[9] = rec;
   end
@@ -534,12 +557,14 @@ module szp_order_table
       row.sell = rec.sell;
       row.coid = rec.coid;
       row.terms[0] = '{quantity: rec.quantity, magnitude: rec.magnitude};
+      row.negative[0] = rec.negative;
       row.reserved = rec.product;
       row.reserved_qty = rec.quantity;
     end else if (rec.is_cancel) begin
       row.cancel_request = !row.cancel_request;
     end else begin
       row.terms[!state.term_select] = '{quantity: rec.quantity, magnitude: rec.magnitude};
+      row.negative[!state.term_select] = rec.negative;
       row.replace_request = !row.replace_request;
       if (state.current) row.reserve_toggle = !exec.reserve_seen;
       row.reserved = rec.reserved_after;
@@ -555,16 +580,47 @@ module szp_order_table
 
   assign link.order_write = order_write;
 
-  // Decided order at L
+  // Decided order at L and the live order it matched
   always_comb begin
+    order_half_t order;
+    exec_half_t exec;
+    // Each step reads only some fields of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    order_state_t state;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic matched;
+    terms_t terms;
+    logic negative;
+
+    order = od[10].copy.order;
+    exec = (exec_write.valid && exec_write.handle == od[10].handle) ? exec_write.row
+        : od[10].copy.exec;
+    state = derive(order, exec);
+    matched = od[10].matched[{od[12].accepted, od[11].accepted}];
+    terms = order.terms[state.term_select];
+    negative = order.negative[state.term_select];
+
     ctx.handle = '0;
     ctx.generation = '0;
     if (od[10].valid && od[10].is_new) begin
       ctx.handle = head_handle;
       ctx.generation = head_generation;
-    end else if (od[10].valid && od[10].matched) begin
+    end else if (od[10].valid && matched) begin
       ctx.handle = od[10].handle;
-      ctx.generation = od[10].copy.order.generation;
+      ctx.generation = order.generation;
+    end
+
+    ctx.matched = '0;
+    if (od[10].valid && matched) begin
+      ctx.matched.session = SESSION_FIELD_W'(order.session);
+      ctx.matched.side = order.sell ? SIDE_SELL : SIDE_BUY;
+      ctx.matched.coid = order.coid;
+      ctx.matched.price = negative ? ~terms.magnitude + 1'b1 : terms.magnitude;
+      ctx.matched.quantity = terms.quantity;
+      ctx.matched.account = order.account;
+      ctx.matched.instrument = order.instrument;
+      ctx.matched.handle = od[10].handle;
+      ctx.matched.generation = order.generation;
     end
   end
 
@@ -642,6 +698,7 @@ module szp_order_table
       link.order_fwd[s].is_new = od[s].is_new;
       link.order_fwd[s].is_cancel = od[s].is_cancel;
       link.order_fwd[s].is_replace = od[s].is_replace;
+      link.order_fwd[s].gate = od[s].gate;
       link.order_fwd[s].session = od[s].session;
       link.order_fwd[s].target = od[s].target;
       link.order_fwd[s].handle = od[s].handle;

@@ -13,8 +13,16 @@ module szp_exec_chk
     input logic [NOTIONAL_W-1:0] reserved_prior,
     input logic [QTY_W-1:0] reserved_qty_after,
     input logic [QTY_W-1:0] reserved_qty_prior,
+    input logic near,
+    input logic [NOTIONAL_W-1:0] alt_reserved,
+    input logic [NOTIONAL_W-1:0] alt_prior,
+    input logic [QTY_W-1:0] alt_reserved_qty,
+    input logic [QTY_W-1:0] alt_prior_qty,
     input logic [NOTIONAL_W-1:0] release_notional,
     input logic [POSITION_W-1:0] release_qty,
+    input logic [1:0] release_alt_on,
+    input logic [NOTIONAL_W-1:0] release_notional_alt,
+    input logic [POSITION_W-1:0] release_qty_alt,
     input logic apply,
     input logic [ANOMALY_W-1:0] delta_anomaly,
     input logic exec_write_valid,
@@ -39,8 +47,17 @@ module szp_exec_chk
   else $error("szp_exec_chk: report raised a reservation");
 
   assert property (@(posedge clk) disable iff (rst || !armed)
-      !changed |-> release_notional == '0 && release_qty == '0)
+      changed && near |-> alt_reserved <= alt_prior && alt_reserved_qty <= alt_prior_qty)
+  else $error("szp_exec_chk: report raised the reservation of an accepted replace");
+
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      !changed |-> release_notional == '0 && release_qty == '0 && release_notional_alt == '0
+      && release_qty_alt == '0)
   else $error("szp_exec_chk: release from a report that changes no order");
+
+  // At most one undecided replace ahead of a report
+  assert property (@(posedge clk) disable iff (rst || !armed) $onehot0(release_alt_on))
+  else $error("szp_exec_chk: release depends on two replaces");
 
   assert property (@(posedge clk) disable iff (rst || !armed)
       !apply |-> release_notional == '0 && (delta_anomaly & ~MALFORMED) == '0)
@@ -76,8 +93,16 @@ bind szp_exec szp_exec_chk #(
     .reserved_prior         (ex[8].reserved_prior),
     .reserved_qty_after     (ex[8].row.reserved_qty),
     .reserved_qty_prior     (ex[8].reserved_qty_prior),
+    .near                   (ex[8].near),
+    .alt_reserved           (ex[8].alt_reserved),
+    .alt_prior              (ex[8].alt_prior),
+    .alt_reserved_qty       (ex[8].alt_reserved_qty),
+    .alt_prior_qty          (ex[8].alt_prior_qty),
     .release_notional       (delta.release_notional),
     .release_qty            (delta.release_qty),
+    .release_alt_on         (delta.release_alt_on),
+    .release_notional_alt   (delta.release_notional_alt),
+    .release_qty_alt        (delta.release_qty_alt),
     .apply                  (delta.apply),
     .delta_anomaly          (delta.anomaly),
     .exec_write_valid       (link.exec_write.valid),

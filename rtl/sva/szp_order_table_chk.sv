@@ -14,6 +14,7 @@ module szp_order_table_chk
     input logic slot_exe_valid,
     input logic slot_rb_valid,
     input reason_e [3:0] reason,
+    input logic depends,
     input logic order_write_valid,
     input logic order_write_allocate,
     input logic [HANDLE_W-1:0] order_write_handle,
@@ -47,7 +48,8 @@ module szp_order_table_chk
       init_busy |-> !slot_ord_valid && !slot_exe_valid && !slot_rb_valid)
   else $error("szp_order_table_chk: record during the sweep");
 
-  // Check the verdict set; only capacity differs between the combinations
+  // Check the verdict set. Only capacity differs between the combinations, unless a request
+  // or report of the same order is still undecided ahead
   for (genvar c = 0; c < 4; c++) begin : g_reason
     assert property (@(posedge clk) disable iff (rst || !armed)
         reason[c] == REASON_NONE
@@ -57,7 +59,7 @@ module szp_order_table_chk
 
     assert property (@(posedge clk) disable iff (rst || !armed)
         reason[c] == reason[0] || reason[c] == REASON_CAPACITY_ORDERS
-        || reason[0] == REASON_CAPACITY_ORDERS)
+        || reason[0] == REASON_CAPACITY_ORDERS || depends)
     else $error("szp_order_table_chk: combinations differ beyond capacity");
   end
 
@@ -116,6 +118,7 @@ bind szp_order_table szp_order_table_chk #(
     .slot_exe_valid      (slot.exe_valid),
     .slot_rb_valid       (slot.rb_valid),
     .reason              (verdict.reason),
+    .depends             (od[9].valid && od[9].depends),
     .order_write_valid   (order_write.valid),
     .order_write_allocate(order_write.allocate),
     .order_write_handle  (order_write.handle),

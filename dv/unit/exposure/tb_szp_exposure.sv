@@ -67,6 +67,7 @@ module tb_szp_exposure #(
   int order_chance = 70;
   int exec_chance = 50;
   int reject_chance = 20;
+  int variant_chance = 10;
   int malformed_chance = 3;
   bit wide_values = 0;
   bit stepping = 0;
@@ -105,6 +106,8 @@ module tb_szp_exposure #(
   int reads_checked = 0;
   int verdicts_checked = 0;
   int reducing_seen = 0;
+  int variants_taken = 0;
+  int variants_dropped = 0;
 
   function automatic void error(string message);
     $display("ERROR cycle %0d: %s", cycle, message);
@@ -222,6 +225,9 @@ module tb_szp_exposure #(
     s.apply = 0;
     s.release_amount = '0;
     s.release_qty = '0;
+    s.release_alt_on = '0;
+    s.release_alt_amount = '0;
+    s.release_alt_qty = '0;
     if (!(s.exe_valid && s.exe_reason == REASON_NONE)) return s;
     if (s.exe_type == EXEC_ACK) return s;
     s.apply = 1;
@@ -237,9 +243,12 @@ module tb_szp_exposure #(
       ahead = (k == 0) ? one : two;
       if (ahead.exe_valid && ahead.exe_reason == REASON_NONE && ahead.apply
           && ahead.exe_sell == s.exe_sell && ahead.exe_account == s.exe_account) begin
-        open_notional -= wide_t'({64'd0, ahead.release_amount});
-        if (ahead.exe_instrument == s.exe_instrument)
-          open_qty -= wide_t'({96'd0, ahead.release_qty});
+        open_notional -= wide_t'({64'd0, (ahead.release_alt_amount > ahead.release_amount)
+            ? ahead.release_alt_amount : ahead.release_amount});
+        if (ahead.exe_instrument == s.exe_instrument) begin
+          open_qty -= wide_t'({96'd0, (ahead.release_alt_qty > ahead.release_qty)
+              ? ahead.release_alt_qty : ahead.release_qty});
+        end
       end
     end
     if (open_qty > 0 && !is_fill(s.exe_type) || open_qty > 0 && chance(40)) begin
@@ -247,6 +256,15 @@ module tb_szp_exposure #(
     end
     if (open_notional > 0 && chance(70)) begin
       s.release_amount = chance(50) ? NOTIONAL_W'(open_notional) : NOTIONAL_W'(open_notional / 3);
+    end
+
+    // Another release for the outcome of a replace one or two slots ahead
+    if (chance(variant_chance)) begin
+      s.release_alt_on = chance(50) ? 2'b01 : 2'b10;
+      if (open_qty > 0) s.release_alt_qty = POSITION_W'(open_qty / wide_t'(1 + pick(3)));
+      if (open_notional > 0) begin
+        s.release_alt_amount = NOTIONAL_W'(open_notional / wide_t'(1 + pick(3)));
+      end
     end
     return s;
   endfunction
@@ -298,9 +316,9 @@ module tb_szp_exposure #(
       slot_t b;
       slot_t own;
       trial = model.copy();
-      a = two;
-      b = one;
-      own = x;
+      a = slots::settle(two, pipe[L].accept, pipe[L+1].accept);
+      b = slots::settle(one, c[1], pipe[L].accept);
+      own = slots::settle(x, c[0], c[1]);
       trial.apply_exec(a);
       trial.apply_order(a, c[1]);
       trial.apply_exec(b);
@@ -348,6 +366,14 @@ module tb_szp_exposure #(
   function automatic slot_t commit(slot_t s);
     longint key;
     bit order_needs;
+    if (s.release_alt_on != '0) begin
+      if ((s.release_alt_on[0] && pipe[L].accept) || (s.release_alt_on[1] && pipe[L+1].accept)) begin
+        variants_taken++;
+      end else begin
+        variants_dropped++;
+      end
+    end
+    s = slots::settle(s, pipe[L].accept, pipe[L+1].accept);
     model.apply_exec(s);
     if (s.free_valid) frees++;
     key = pair_key(s.ord_account, s.ord_instrument);
@@ -468,6 +494,9 @@ module tb_szp_exposure #(
     exec_delta.sell <= s.exe_sell;
     exec_delta.release_notional <= s.release_amount;
     exec_delta.release_qty <= s.release_qty;
+    exec_delta.release_alt_on <= s.release_alt_on;
+    exec_delta.release_notional_alt <= s.release_alt_amount;
+    exec_delta.release_qty_alt <= s.release_alt_qty;
     exec_delta.fill <= s.exe_valid && s.exe_reason == REASON_NONE && is_fill(s.exe_type);
     exec_delta.fill_qty <= s.fill_qty;
     exec_delta.fill_notional <= NOTIONAL_W'(notional_of(s.fill_price, s.fill_qty));

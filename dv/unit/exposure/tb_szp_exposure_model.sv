@@ -45,6 +45,10 @@ package tb_szp_exposure_model_pkg;
     bit apply;
     bit [NOTIONAL_W-1:0] release_amount;
     bit [POSITION_W-1:0] release_qty;
+    // Release if the replace one (bit 0) or two (bit 1) slots ahead is accepted
+    bit [1:0] release_alt_on;
+    bit [NOTIONAL_W-1:0] release_alt_amount;
+    bit [POSITION_W-1:0] release_alt_qty;
     // Readback
     bit rb_valid;
     bit [1:0] rb_table;
@@ -280,6 +284,16 @@ package tb_szp_exposure_model_pkg;
 
   // Slot builders for scripted traffic
   class slots;
+    // Settle the release once the accepts of the two slots ahead are known
+    static function slot_t settle(slot_t s, bit one_accept, bit two_accept);
+      if ((s.release_alt_on[0] && one_accept) || (s.release_alt_on[1] && two_accept)) begin
+        s.release_amount = s.release_alt_amount;
+        s.release_qty = s.release_alt_qty;
+      end
+      s.release_alt_on = '0;
+      return s;
+    endfunction
+
     static function slot_t empty();
       slot_t s;
       s.tag = "";

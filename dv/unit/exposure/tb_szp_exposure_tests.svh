@@ -364,10 +364,14 @@ task automatic require_coverage();
   if (frees == 0) error("no entry was freed");
   if (accepted == 0 || rejected == 0) error("no accept and reject mix");
   if (same_slot == 0) error("no report and order of one account in one slot");
+  if (variant_chance > 0 && (variants_taken == 0 || variants_dropped == 0)) begin
+    error("no release taken and dropped with the replace ahead");
+  end
   $display(
       "coverage: combinations %0d %0d %0d %0d, %0d accepted, %0d rejected, %0d frees, %0d same slot",
       combo_seen[0], combo_seen[1], combo_seen[2], combo_seen[3], accepted, rejected, frees,
       same_slot);
+  $display("coverage: release variants %0d taken, %0d dropped", variants_taken, variants_dropped);
 endtask
 
 task automatic run_test();
@@ -386,6 +390,14 @@ task automatic run_test();
       pair_space = 2;
       random_limits({2'b0, {94{1'b1}}});
       random_phase(3, 3000);
+      require_coverage();
+    end
+    "exposure_replace_race": begin
+      variant_chance = 60;
+      account_space = 2;
+      pair_space = 2;
+      random_limits(96'd40000);
+      random_phase(4, 3000);
       require_coverage();
     end
     "exposure_same_slot": begin

@@ -8,7 +8,6 @@ package order_model_pkg;
   localparam longint unsigned QTY_MAX = 64'hFFFF_FFFF;
   localparam int unsigned ANSWER_GAP = 8;
   localparam int unsigned FREE_DELAY = 3;
-  localparam int unsigned RACE_SLOTS = 3;
 
   typedef struct {
     bit allocated;
@@ -21,8 +20,10 @@ package order_model_pkg;
     logic [63:0] coid;
     longint unsigned quantity;
     logic [63:0] magnitude;
+    bit negative;
     longint unsigned new_quantity;
     logic [63:0] new_magnitude;
+    bit new_negative;
     bit replace_pending;
     bit cancel_pending;
     longint replace_slot;
@@ -227,6 +228,7 @@ package order_model_pkg;
             if (report.msg_type == EXEC_REPLACED) begin
               o.quantity  = o.new_quantity;
               o.magnitude = o.new_magnitude;
+              o.negative  = o.new_negative;
             end
             o.replace_pending = 0;
           end else begin
@@ -260,10 +262,9 @@ package order_model_pkg;
     endfunction
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Order record at its L; race tells of a report for the same order just behind
+    // Order record at its L
     /* verilator lint_off UNUSEDSIGNAL */
-    function order_expect_t decide(int unsigned session, order_rec_t record, longint slot,
-                                   bit race);
+    function order_expect_t decide(int unsigned session, order_rec_t record, longint slot);
       order_expect_t d;
       order_t o;
       order_t after;
@@ -278,6 +279,7 @@ package order_model_pkg;
       d.qty_delta = 0;
       d.risk_check = 0;
       d.target = find(session, record.coid);
+      if (is_gate(record)) d.target = gate_target(record);
       d.sell = record.side == SIDE_SELL;
       side_ok = record.side == SIDE_BUY || record.side == SIDE_SELL;
       if (d.target >= 0) o = orders[d.target];
@@ -294,14 +296,14 @@ package order_model_pkg;
         end
         TYPE_CANCEL: begin
           if (d.target < 0) d.reason = REASON_UNKNOWN_ORDER;
-          else if (mismatch) d.reason = REASON_ORDER_MISMATCH;
+          else if (mismatch && !is_gate(record)) d.reason = REASON_ORDER_MISMATCH;
           else if (o.cancel_pending) d.reason = REASON_CANCEL_PENDING;
         end
         TYPE_REPLACE: begin
           if (d.target < 0) d.reason = REASON_UNKNOWN_ORDER;
           else if (mismatch) d.reason = REASON_ORDER_MISMATCH;
           else if (o.cancel_pending) d.reason = REASON_CANCEL_PENDING;
-          else if (o.replace_pending || race) d.reason = REASON_REPLACE_PENDING;
+          else if (o.replace_pending) d.reason = REASON_REPLACE_PENDING;
           else if (longint'(record.quantity) <= o.filled) d.reason = REASON_QTY_BELOW_FILLED;
           else begin
             prior = reserved(o);
@@ -320,6 +322,19 @@ package order_model_pkg;
       return d;
     endfunction
 
+    // A gate cancel names its order by handle and generation
+    static function bit is_gate(order_rec_t record);
+      return record.msg_type == TYPE_CANCEL && record.flags[FLAG_GATE_CANCEL];
+    endfunction
+
+    function int gate_target(order_rec_t record);
+      int unsigned handle;
+      handle = 32'(record.handle);
+      if (handle >= num_handles) return -1;
+      if (!orders[handle].live || orders[handle].generation != 32'(record.generation)) return -1;
+      return int'(handle);
+    endfunction
+
     // Apply an accepted order; returns the handle of a new order
     function void accept(int unsigned session, order_rec_t record, longint slot,
                          output int unsigned handle, output int unsigned generation);
@@ -327,6 +342,7 @@ package order_model_pkg;
       handle = 0;
       generation = 0;
       target = find(session, record.coid);
+      if (is_gate(record)) target = gate_target(record);
       case (record.msg_type)
         TYPE_NEW: begin
           order_t o;
@@ -351,6 +367,7 @@ package order_model_pkg;
           o.coid = record.coid;
           o.quantity = longint'(record.quantity);
           o.magnitude = magnitude_of(record.price);
+          o.negative = record.price[63];
           o.created = slot + 10;
           orders[handle] = o;
           live_by_key[key(session, record.coid)] = handle;
@@ -366,6 +383,7 @@ package order_model_pkg;
           orders[target].replace_slot = slot;
           orders[target].new_quantity = longint'(record.quantity);
           orders[target].new_magnitude = magnitude_of(record.price);
+          orders[target].new_negative = record.price[63];
           handle = target;
           generation = orders[target].generation;
         end

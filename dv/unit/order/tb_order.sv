@@ -43,10 +43,14 @@ module tb_order #(
     bit d_fill;
     logic [NOTIONAL_W-1:0] d_release;
     logic [POSITION_W-1:0] d_release_qty;
+    logic [1:0] d_alt_on;
+    logic [NOTIONAL_W-1:0] d_release_alt;
+    logic [POSITION_W-1:0] d_release_qty_alt;
     logic [QTY_W-1:0] d_fill_qty;
     logic [NOTIONAL_W-1:0] d_fill_notional;
     logic [HANDLE_W-1:0] ctx_handle;
     logic [GEN_W-1:0] ctx_generation;
+    order_rec_t ctx_matched;
     logic [ANOMALY_W-1:0] anomaly;
     bit delete_valid;
     int unsigned delete_session;
@@ -104,8 +108,7 @@ module tb_order #(
   szp_order_exec_if link (.clk(clk));
 
   szp_order_table #(
-      .NUM_SESSIONS(NUM_SESSIONS),
-      .NUM_HANDLES (NUM_HANDLES)
+      .NUM_HANDLES(NUM_HANDLES)
   ) dut_table (
       .clk        (clk),
       .rst        (rst),
@@ -172,7 +175,10 @@ module tb_order #(
   int pending_fill;
   int accepted_candidate;
   int answer_early;
-  int race_rejects;
+  int near_accepted;
+  int near_rejected;
+  int near_variants;
+  longint rejected_replace_slot[int];
   int capacity_rejects;
   int closes;
   int inflight_targets;
@@ -182,6 +188,24 @@ module tb_order #(
   int chained_reports;
   longint last_report_slot[int];
   int readbacks;
+
+  // Gate cancels
+  int unsigned gate_percent;
+  int gate_reasons[int];
+  int related_records;
+
+  // Directed cases: replaces raced by reports, then gate cancels
+  localparam int unsigned CASE_KINDS = 6;
+  localparam int unsigned REPLACE_CASES = CASE_KINDS * 3 * 2;
+  localparam int unsigned GATE_CASES = 12;
+  localparam int unsigned CASE_COUNT = REPLACE_CASES + GATE_CASES;
+  localparam longint REPLACE_STEP = 16;
+  bit directed;
+  int unsigned case_index;
+  longint case_start;
+  int directed_accepted;
+  int directed_rejected;
+  int directed_reports;
 
   // Report one mismatch
   function automatic void fail(string what);
@@ -216,10 +240,14 @@ module tb_order #(
     x.d_fill = 0;
     x.d_release = '0;
     x.d_release_qty = '0;
+    x.d_alt_on = '0;
+    x.d_release_alt = '0;
+    x.d_release_qty_alt = '0;
     x.d_fill_qty = '0;
     x.d_fill_notional = '0;
     x.ctx_handle = '0;
     x.ctx_generation = '0;
+    x.ctx_matched = '0;
     x.anomaly = '0;
     x.delete_valid = 0;
     x.delete_session = 0;
@@ -260,6 +288,7 @@ module tb_order #(
     end
     closed_list.delete();
     last_report_slot.delete();
+    rejected_replace_slot.delete();
     model.reset();
   endtask
 
@@ -525,12 +554,22 @@ module tb_order #(
   // Check the execution lane of a slot at its L
   task automatic check_exec(longint at, slot_t x);
     exec_expect_t e;
+    logic [NOTIONAL_W-1:0] released;
+    logic [POSITION_W-1:0] released_qty;
+    bit alt;
     if (!x.exe_valid) begin
       if (x.d_apply || x.anomaly != '0 || x.delete_valid) fail("lane activity without a report");
       return;
     end
     e = model.exec(x.session, x.exe, x.exe_reason != REASON_NONE, x.position_full, at);
     checks++;
+
+    // Take the release variant that the accepts of the two slots ahead select
+    alt = (x.d_alt_on[0] && slots[ring(at-1)].used && slots[ring(at-1)].accepted)
+        || (x.d_alt_on[1] && slots[ring(at-2)].used && slots[ring(at-2)].accepted);
+    released = alt ? x.d_release_alt : x.d_release;
+    released_qty = alt ? x.d_release_qty_alt : x.d_release_qty;
+    if (x.d_alt_on != '0) near_variants++;
     if (x.d_apply != e.apply)
       fail($sformatf("slot %0d apply %0d, want %0d", at, x.d_apply, e.apply));
     if (e.apply) begin
@@ -541,18 +580,19 @@ module tb_order #(
         fail($sformatf(
              "slot %0d fill notional %0d, want %0d", at, x.d_fill_notional, e.fill_notional));
       end
-      if (x.d_release != e.release_notional[NOTIONAL_W-1:0]) begin
+      if (released != e.release_notional[NOTIONAL_W-1:0]) begin
         fail($sformatf(
-             "slot %0d type %h handle %0d release %0d, want %0d",
+             "slot %0d type %h handle %0d release %0d (variants %b), want %0d",
              at,
              x.exe.msg_type,
              x.exe.handle,
-             x.d_release,
+             released,
+             x.d_alt_on,
              e.release_notional
              ));
       end
-      if (x.d_release_qty != POSITION_W'(e.release_qty)) begin
-        fail($sformatf("slot %0d release qty %0d, want %0d", at, x.d_release_qty, e.release_qty));
+      if (released_qty != POSITION_W'(e.release_qty)) begin
+        fail($sformatf("slot %0d release qty %0d, want %0d", at, released_qty, e.release_qty));
       end
     end
     if (x.anomaly != e.anomaly) begin
@@ -593,11 +633,36 @@ module tb_order #(
     end
   endtask
 
+  // Handle that an order record names, by its lookup or as a gate cancel
+  function automatic int handle_of(slot_t x);
+    if (order_model::is_gate(x.ord)) return int'(x.ord.handle);
+    return x.lookup_hit ? int'(x.lookup_handle) : -1;
+  endfunction
+
+  // Live order that a record matched, as the order table presents it at L
+  function automatic order_rec_t expect_matched(int target);
+    order_rec_t m;
+    order_t o;
+    m = '0;
+    if (target < 0) return m;
+    o = model.orders[target];
+    m.session = 8'(o.session);
+    m.side = o.sell ? SIDE_SELL : SIDE_BUY;
+    m.coid = o.coid;
+    m.price = o.negative ? ~o.magnitude + 1'b1 : o.magnitude;
+    m.quantity = QTY_W'(o.quantity);
+    m.account = o.account;
+    m.instrument = o.instrument;
+    m.handle = HANDLE_W'(target);
+    m.generation = GEN_W'(o.generation);
+    return m;
+  endfunction
+
   // Check the order lane of a slot at its L and apply an accepted order
   task automatic check_order(longint at, slot_t x, logic [1:0] combination);
     order_expect_t d;
     reason_e want;
-    bit race;
+    bit related;
     int unsigned handle;
     int unsigned generation;
     order_t o;
@@ -610,25 +675,7 @@ module tb_order #(
       return;
     end
 
-    // A report of the session for the order in the next slots races a replace
-    race = 1'b0;
-    if (NUM_SESSIONS < 4 && model.find(x.session, x.ord.coid) >= 0) begin
-      o = model.orders[model.find(x.session, x.ord.coid)];
-      for (int k = 1; k <= int'(RACE_SLOTS); k++) begin
-        slot_t y;
-        y = slots[ring(at+longint'(k))];
-        if (y.used && y.exe_valid && y.exe_reason == REASON_NONE && y.session == x.session
-            && y.exe.handle == HANDLE_W'(model.find(
-            x.session
-            ,
-            x.ord.coid
-            )) && y.exe.generation == GEN_W'(o.generation)) begin
-          race = 1'b1;
-        end
-      end
-    end
-
-    d = model.decide(x.session, x.ord, at, race);
+    d = model.decide(x.session, x.ord, at);
     if (d.target >= 0 && model.orders[d.target].created > at) inflight_targets++;
     want = d.reason;
     if (want == REASON_NONE && d.capacity) want = REASON_CAPACITY_ORDERS;
@@ -643,15 +690,28 @@ module tb_order #(
            want
            ));
     end
+    // The other combinations agree unless a record of the same order is one or two slots
+    // ahead, whose accept they assume otherwise
+    related = 1'b0;
+    for (int k = 1; k <= 2; k++) begin
+      slot_t y;
+      y = slots[ring(at-longint'(k))];
+      if (y.used && y.ord_valid && handle_of(y) >= 0 && handle_of(y) == handle_of(x)) begin
+        related = 1'b1;
+      end
+    end
     for (int k = 0; k < 4; k++) begin
-      if (x.verdict[k] != d.reason && !(d.reason == REASON_NONE
+      if (!related && x.verdict[k] != d.reason && !(d.reason == REASON_NONE
           && x.verdict[k] == REASON_CAPACITY_ORDERS)) begin
         fail($sformatf("slot %0d verdict %0d for combination %0d", at, x.verdict[k], k));
       end
     end
+    if (related) related_records++;
     reason_count[int'(want)]++;
     if (want == REASON_CAPACITY_ORDERS) capacity_rejects++;
-    if (race && d.reason == REASON_REPLACE_PENDING) race_rejects++;
+    if (x.ord.msg_type == TYPE_REPLACE && d.target >= 0 && !x.accepted) begin
+      rejected_replace_slot[d.target] = at;
+    end
 
     if (d.reason == REASON_NONE) begin
       if (x.risk_check != d.risk_check || x.sell != d.sell
@@ -685,6 +745,17 @@ module tb_order #(
              generation
              ));
       end
+    end
+
+    if (order_model::is_gate(x.ord)) gate_reasons[int'(want)]++;
+    if (x.ctx_matched != expect_matched(d.target)) begin
+      fail($sformatf("slot %0d type %h matched %p, want %p", at, x.ord.msg_type, x.ctx_matched,
+                     expect_matched(d.target)));
+    end
+
+    if (directed && x.ord.msg_type == TYPE_REPLACE) begin
+      if (x.accepted) directed_accepted++;
+      else directed_rejected++;
     end
 
     if (x.accepted) begin
@@ -744,6 +815,203 @@ module tb_order #(
         && (x.exe.msg_type == EXEC_REPLACED || x.exe.msg_type == EXEC_REPLACE_REJECTED)) begin
       answer_early++;
     end
+    if (o.replace_pending && at - o.replace_slot <= 3) near_accepted++;
+    if (rejected_replace_slot.exists(handle) && at - rejected_replace_slot[handle] <= 3) begin
+      near_rejected++;
+    end
+  endtask
+
+  // Client order ID of a directed case
+  function automatic logic [COID_W-1:0] case_coid(int unsigned index);
+    return {8'hD0, 24'h0, 32'(index)};
+  endfunction
+
+  // Report for the order of a directed case, from the model
+  function automatic exec_rec_t case_report(int handle, logic [TYPE_W-1:0] kind,
+                                            logic [QTY_W-1:0] quantity);
+    exec_rec_t r;
+    order_t o;
+    o = model.orders[handle];
+    r = '0;
+    r.msg_type = kind;
+    r.session = 8'(o.session);
+    r.seq_num = sequence_number++;
+    r.handle = HANDLE_W'(handle);
+    r.generation = GEN_W'(o.generation);
+    r.coid = o.coid;
+    r.account = o.account;
+    r.instrument = o.instrument;
+    r.side = o.sell ? SIDE_SELL : SIDE_BUY;
+    r.last_qty = quantity;
+    r.last_price = 64'd1000;
+    return r;
+  endfunction
+
+  // Gate cancel of a live order, with its generation or the next one
+  function automatic order_rec_t gate_cancel(int handle, bit stale);
+    order_rec_t r;
+    order_t o;
+    o = model.orders[handle];
+    r = '0;
+    r.msg_type = TYPE_CANCEL;
+    r.flags[FLAG_GATE_CANCEL] = 1'b1;
+    r.session = 8'(o.session);
+    r.handle = HANDLE_W'(handle);
+    r.generation = GEN_W'(o.generation + (stale ? 1 : 0));
+    r.account = o.account;
+    return r;
+  endfunction
+
+  // Gate cancel for random traffic: a live order, often the one of the slot's report, a
+  // stale generation or an order that has ended
+  function automatic order_rec_t random_gate(int unsigned session, int same_target);
+    order_rec_t r;
+    int handle;
+    int unsigned pick;
+    pick = $urandom_range(99);
+    handle = (same_target >= 0 && pick < 30) ? same_target : pick_live(session);
+    if (handle >= 0 && pick < 85) return gate_cancel(handle, pick >= 75);
+    r = '0;
+    r.msg_type = TYPE_CANCEL;
+    r.flags[FLAG_GATE_CANCEL] = 1'b1;
+    r.session = 8'(session);
+    foreach (closed_list[i]) begin
+      if (closed_list[i].session == session && $urandom_range(3) == 0) begin
+        r.handle = HANDLE_W'(closed_list[i].handle);
+        r.generation = GEN_W'(closed_list[i].generation);
+        r.account = closed_list[i].account;
+      end
+    end
+    return r;
+  endfunction
+
+  // Client cancel of a directed case
+  function automatic order_rec_t case_cancel(int unsigned index);
+    order_rec_t r;
+    r = '0;
+    r.msg_type = TYPE_CANCEL;
+    r.seq_num = sequence_number++;
+    r.coid = case_coid(index);
+    r.account = 16'd1;
+    r.instrument = 32'd100;
+    r.side = index[0] ? SIDE_SELL : SIDE_BUY;
+    return r;
+  endfunction
+
+  // Gate cancel cases: matched, stale generation, cancel pending ahead, racing a fill,
+  // sharing a slot with a report, and a client cancel behind a gate cancel
+  task automatic gate_case(ref slot_t x, input longint step, input int unsigned kind,
+                           input int handle);
+    if (handle < 0) return;
+    case (kind)
+      0: if (step == REPLACE_STEP) x.ord = gate_cancel(handle, 1'b0);
+      1: if (step == REPLACE_STEP) x.ord = gate_cancel(handle, 1'b1);
+      2, 3, 4: begin
+        if (step == REPLACE_STEP) x.ord = case_cancel(case_index);
+        if (step == REPLACE_STEP + longint'(kind == 4 ? 8 : kind - 1)) begin
+          x.ord = gate_cancel(handle, 1'b0);
+        end
+      end
+      5: begin
+        if (step == REPLACE_STEP) begin
+          x.exe_valid = 1'b1;
+          x.exe = case_report(handle, EXEC_FILL, 32'd100);
+        end
+        if (step == REPLACE_STEP + 1) x.ord = gate_cancel(handle, 1'b0);
+      end
+      6, 7: begin
+        if (step == REPLACE_STEP) begin
+          x.exe_valid = 1'b1;
+          x.exe = case_report(handle, EXEC_FILL, (kind == 6) ? 32'd100 : 32'd30);
+          x.ord = gate_cancel(handle, 1'b0);
+        end
+      end
+      8, 9: begin
+        if (step == REPLACE_STEP) begin
+          x.ord = case_cancel(case_index);
+          if (kind == 8) x.other = REASON_OPEN_BUY_LIMIT;
+        end
+        if (step == REPLACE_STEP + 1) begin
+          x.exe_valid = 1'b1;
+          x.exe = case_report(handle, EXEC_FILL, 32'd100);
+        end
+        if (step == REPLACE_STEP + 2) x.ord = gate_cancel(handle, 1'b0);
+      end
+      default: begin
+        if (step == REPLACE_STEP) x.ord = gate_cancel(handle, 1'b0);
+        if (step == REPLACE_STEP + longint'(kind - 9)) x.ord = case_cancel(case_index);
+      end
+    endcase
+    x.ord_valid = x.ord.msg_type != '0;
+  endtask
+
+  // A new order, a replace accepted or rejected, then one report one to three slots later
+  task automatic directed_slot(ref slot_t x, input longint at);
+    longint step;
+    int unsigned kind;
+    longint distance;
+    bit accept;
+    int handle;
+    if (x.session != 0 || case_index >= CASE_COUNT) return;
+    step = (at - case_start) / longint'(NUM_SESSIONS);
+    kind = case_index % CASE_KINDS;
+    distance = longint'(1 + (case_index / CASE_KINDS) % 3);
+    accept = case_index < REPLACE_CASES / 2;
+    handle = model.find(0, case_coid(case_index));
+
+    if (case_index >= REPLACE_CASES && step > 0) begin
+      if (step < REPLACE_STEP + 14) begin
+        gate_case(x, step, case_index - REPLACE_CASES, handle);
+      end else if (step == REPLACE_STEP + 14 && handle >= 0) begin
+        x.exe_valid = 1'b1;
+        x.exe = case_report(handle, EXEC_CANCELLED, 32'd0);
+      end else if (step >= REPLACE_STEP + 24) begin
+        case_index++;
+        case_start = at + longint'(NUM_SESSIONS);
+      end
+    end else if (step == 0) begin
+      x.ord_valid = 1'b1;
+      x.ord = '0;
+      x.ord.msg_type = TYPE_NEW;
+      x.ord.seq_num = sequence_number++;
+      x.ord.coid = case_coid(case_index);
+      x.ord.account = 16'd1;
+      x.ord.instrument = 32'd100;
+      x.ord.side = case_index[0] ? SIDE_SELL : SIDE_BUY;
+      x.ord.quantity = 32'd100;
+      x.ord.price = 64'(1000 + case_index);
+    end else if (step == REPLACE_STEP) begin
+      if (handle < 0) fail($sformatf("directed case %0d: order not live", case_index));
+      x.ord_valid = 1'b1;
+      x.ord = '0;
+      x.ord.msg_type = TYPE_REPLACE;
+      x.ord.seq_num = sequence_number++;
+      x.ord.coid = case_coid(case_index);
+      x.ord.account = 16'd1;
+      x.ord.instrument = 32'd100;
+      x.ord.side = case_index[0] ? SIDE_SELL : SIDE_BUY;
+      x.ord.quantity = case_index[1] ? 32'd60 : 32'd150;
+      x.ord.price = 64'(1007 + case_index);
+      x.other = accept ? REASON_NONE : REASON_OPEN_BUY_LIMIT;
+    end else if (step == REPLACE_STEP + distance && handle >= 0) begin
+      x.exe_valid = 1'b1;
+      case (kind)
+        0: x.exe = case_report(handle, EXEC_FILL, 32'd100);
+        1: x.exe = case_report(handle, EXEC_PARTIAL_FILL, 32'd30);
+        2: x.exe = case_report(handle, EXEC_REPLACED, 32'd0);
+        3: x.exe = case_report(handle, EXEC_REPLACE_REJECTED, 32'd0);
+        4: x.exe = case_report(handle, EXEC_CANCELLED, 32'd0);
+        default: x.exe = case_report(handle, EXEC_REJECTED, 32'd0);
+      endcase
+      directed_reports++;
+    end else if (step == REPLACE_STEP + distance + 8 && handle >= 0) begin
+      // Close what is left so that the handle returns
+      x.exe_valid = 1'b1;
+      x.exe = case_report(handle, EXEC_CANCELLED, 32'd0);
+    end else if (step >= REPLACE_STEP + distance + 20) begin
+      case_index++;
+      case_start = at + longint'(NUM_SESSIONS);
+    end
   endtask
 
   // Drive the inputs of one cycle
@@ -764,7 +1032,10 @@ module tb_order #(
       slots[ring(at-12)].used && slots[ring(at-12)].accepted,
       slots[ring(at-11)].used && slots[ring(at-11)].accepted
     };
-    if (s10.used && s10.ord_valid) begin
+    if (s10.used && s10.ord_valid && order_model::is_gate(s10.ord)) begin
+      final_reason = s10.verdict[combination];
+      accept = final_reason == REASON_NONE;
+    end else if (s10.used && s10.ord_valid) begin
       final_reason = s10.ord_reason != REASON_NONE ? s10.ord_reason :
           lower(s10.verdict[combination], s10.other);
       accept = final_reason == REASON_NONE;
@@ -812,7 +1083,9 @@ module tb_order #(
     x = empty_slot();
     x.session = int'(at % longint'(NUM_SESSIONS));
     if (traffic || readback_sweep) x.used = 1'b1;
-    if (traffic) begin
+    if (traffic && directed) begin
+      directed_slot(x, at);
+    end else if (traffic) begin
       int target;
       int unsigned s;
       s = x.session;
@@ -851,6 +1124,9 @@ module tb_order #(
         end
         order_last[s] = order_last[s] + 6 + next_gap();
         next_order_slot[s] = slot_after(s, order_last[s] + 1);
+      end else if ($urandom_range(99) < gate_percent) begin
+        x.ord_valid = 1'b1;
+        x.ord = random_gate(s, x.exe_valid ? target : -1);
       end else if ($urandom_range(24) == 0) begin
         x.rb_valid  = 1'b1;
         x.rb_handle = $urandom_range(NUM_HANDLES);
@@ -865,7 +1141,7 @@ module tb_order #(
       foreach (pending_inserts[k]) coid_table[k] = pending_inserts[k];
       pending_inserts.delete();
     end
-    if (x.ord_valid) begin
+    if (x.ord_valid && !order_model::is_gate(x.ord)) begin
       string k;
       k = order_model::key(x.session, x.ord.coid);
       if (coid_table.exists(k)) begin
@@ -906,10 +1182,14 @@ module tb_order #(
     slots[ring(at-8)].d_fill = delta.fill;
     slots[ring(at-8)].d_release = delta.release_notional;
     slots[ring(at-8)].d_release_qty = delta.release_qty;
+    slots[ring(at-8)].d_alt_on = delta.release_alt_on;
+    slots[ring(at-8)].d_release_alt = delta.release_notional_alt;
+    slots[ring(at-8)].d_release_qty_alt = delta.release_qty_alt;
     slots[ring(at-8)].d_fill_qty = delta.fill_qty;
     slots[ring(at-8)].d_fill_notional = delta.fill_notional;
     slots[ring(at-10)].ctx_handle = ctx.handle;
     slots[ring(at-10)].ctx_generation = ctx.generation;
+    slots[ring(at-10)].ctx_matched = ctx.matched;
     slots[ring(at-10)].anomaly = anomaly;
     slots[ring(at-10)].delete_valid = hash_update.coid_delete_valid;
     slots[ring(at-10)].delete_session = int'(hash_update.coid_delete_session);
@@ -1007,6 +1287,11 @@ module tb_order #(
     if (!$value$plusargs("churn=%d", churn_percent)) churn_percent = 0;
     if (!$value$plusargs("pool=%d", pool)) pool = 12;
     if (!$value$plusargs("other=%d", other_percent)) other_percent = 15;
+    directed = $test$plusargs("directed");
+    if (!$value$plusargs("gate=%d", gate_percent)) gate_percent = 0;
+    directed_accepted = 0;
+    directed_rejected = 0;
+    directed_reports = 0;
     void'($urandom(seed));
     $display("%s: %0d sessions, %0d handles, %0d cycles, seed %0d", name, NUM_SESSIONS,
              NUM_HANDLES, cycles, seed);
@@ -1028,6 +1313,9 @@ module tb_order #(
       reset_dut(phase == 0 ? 4 : 3);
       traffic_start = cycle;
       traffic = 1'b1;
+      case_index = 0;
+      case_start = cycle;
+      while (case_start % longint'(NUM_SESSIONS) != 0) case_start++;
       for (int s = 0; s < int'(NUM_SESSIONS); s++) begin
         order_last[s] = cycle - 1 + longint'($urandom_range(NUM_SESSIONS - 1));
         exec_last[s]  = cycle - 1 + longint'($urandom_range(NUM_SESSIONS - 1));
@@ -1080,27 +1368,50 @@ module tb_order #(
     // Corner cases must have happened
     $display("accepted: %0d new, %0d cancel, %0d replace; %0d handles reused, %0d closes",
              accepted_count[0], accepted_count[1], accepted_count[2], reused_handles, closes);
-    $display({"anomalies: unknown %0d late %0d overfill %0d unattributed %0d unexpected %0d",
-              " full %0d malformed %0d"}, anomaly_count[ANOMALY_UNKNOWN],
-               anomaly_count[ANOMALY_LATE_FILL], anomaly_count[ANOMALY_OVERFILL],
-               anomaly_count[ANOMALY_UNATTRIBUTED], anomaly_count[ANOMALY_UNEXPECTED],
-               anomaly_count[ANOMALY_POSITION_FULL], anomaly_count[ANOMALY_MALFORMED]);
+    $display("anomalies: unknown %0d late %0d overfill %0d unattributed %0d unexpected %0d",
+             anomaly_count[ANOMALY_UNKNOWN], anomaly_count[ANOMALY_LATE_FILL],
+             anomaly_count[ANOMALY_OVERFILL], anomaly_count[ANOMALY_UNATTRIBUTED],
+             anomaly_count[ANOMALY_UNEXPECTED]);
+    $display("anomalies: position full %0d malformed %0d", anomaly_count[ANOMALY_POSITION_FULL],
+             anomaly_count[ANOMALY_MALFORMED]);
     $display(
         "reports: %0d stale after reuse, %0d with an aliasing generation, %0d answers that close",
         stale_reports, aliased_reports, answer_closes);
     $display("in flight: %0d records on orders created in flight, %0d reports chained on one order",
              inflight_targets, chained_reports);
-    $display({"races: same-slot fill and replace %0d, fill with replace pending %0d,",
-              " four to seven slots behind %0d, early answers %0d, replace race rejects %0d,",
-              " capacity %0d, readbacks %0d"}, same_slot_fill_replace, pending_fill,
-               accepted_candidate, answer_early, race_rejects, capacity_rejects, readbacks);
+    $display("races: same-slot fill and replace %0d, fill with replace pending %0d",
+             same_slot_fill_replace, pending_fill);
+    $display("races: four to seven slots behind %0d, early answers %0d", accepted_candidate,
+             answer_early);
+    $display("races: one to three slots behind %0d accepted and %0d rejected replaces",
+             near_accepted, near_rejected);
+    $display("races: %0d reports with release variants, capacity %0d, readbacks %0d",
+             near_variants, capacity_rejects, readbacks);
     foreach (reason_count[r]) $display("reason %0d: %0d", r, reason_count[r]);
-    if (anomaly_count[ANOMALY_OVERFILL] == 0 || anomaly_count[ANOMALY_LATE_FILL] == 0
+    foreach (gate_reasons[r]) $display("gate cancel reason %0d: %0d", r, gate_reasons[r]);
+    $display("records one or two slots behind a record of their order: %0d", related_records);
+    if ((directed || gate_percent > 0) && (!gate_reasons.exists(int'(REASON_NONE))
+        || !gate_reasons.exists(int'(REASON_UNKNOWN_ORDER))
+        || !gate_reasons.exists(int'(REASON_CANCEL_PENDING)))) begin
+      fail("gate cancels did not meet every outcome");
+    end
+    if (directed) begin
+      $display("directed: %0d cases, %0d replaces accepted, %0d rejected, %0d reports",
+               case_index, directed_accepted, directed_rejected, directed_reports);
+      // Both traffic phases run every case
+      if (case_index != CASE_COUNT || directed_accepted != int'(REPLACE_CASES)
+          || directed_rejected != int'(REPLACE_CASES)
+          || directed_reports != 2 * int'(REPLACE_CASES)) begin
+        fail("directed cases did not all run as planned");
+      end
+    end else if (anomaly_count[ANOMALY_OVERFILL] == 0 || anomaly_count[ANOMALY_LATE_FILL] == 0
         || anomaly_count[ANOMALY_UNATTRIBUTED] == 0 || pending_fill == 0
         || readbacks < int'(NUM_HANDLES)) begin
       fail("a required corner case did not occur");
     end
-    if (inflight_targets == 0 || chained_reports == 0) fail("no record on an order in flight");
+    if (!directed && (inflight_targets == 0 || chained_reports == 0)) begin
+      fail("no record on an order in flight");
+    end
     if ($test$plusargs("expect_reuse") && reused_handles == 0) begin
       fail("handles were not reused past the handle count");
     end
@@ -1115,7 +1426,10 @@ module tb_order #(
       if (accepted_candidate == 0) fail("no fill four to seven slots behind a replace");
       if (answer_early == 0) fail("no answer within eight slots of its request");
       if (answer_closes == 0) fail("no replace answer that closed a filled order");
-      if (NUM_SESSIONS < 4 && race_rejects == 0) fail("no replace raced by a report");
+      if (NUM_SESSIONS < 4 && (near_accepted == 0 || near_rejected == 0 || near_variants == 0))
+      begin
+        fail("no report one to three slots behind an accepted and a rejected replace");
+      end
     end
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED %s", name);
