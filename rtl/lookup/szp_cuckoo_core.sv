@@ -50,6 +50,7 @@ module szp_cuckoo_core
     output table_events_t events,
     output logic [STASH_DEPTH-1:0] stash_valid,
     output logic [STASH_DEPTH-1:0][VALUE_W-1:0] stash_value,
+    output logic [STASH_DEPTH-1:0][KEY_W-1:0] stash_keys,
     output logic chain_idle,
     output logic chain_read,
     output logic [SIDX_W-1:0] chain_read_sidx,
@@ -645,6 +646,7 @@ module szp_cuckoo_core
 
   assign stash_valid = stash_used;
   assign stash_value = stash_data;
+  assign stash_keys = stash_key;
   assign chain_idle = !chain_decide && !move_valid;
   assign chain_read = chain_start;
   assign chain_read_sidx = chain_pick;

@@ -99,7 +99,8 @@ module szp_lookup
       .accept      (ledger.ord_accept),
       .accept_value({order_ctx.handle, order_ctx.generation}),
       .delete_valid(hash_update.coid_delete_valid),
-      .delete_value({hash_update.coid_delete_handle, hash_update.coid_delete_generation})
+      .delete_value({hash_update.coid_delete_handle, hash_update.coid_delete_generation}),
+      .delete_key  ({hash_update.coid_delete_session, hash_update.coid_delete_coid})
   );
 
   // Positions

@@ -94,6 +94,7 @@ module szp_lookup_ai
   logic [STASH_DEPTH-1:0] stash_valid;
   logic unused_chain_idle;
   logic [STASH_DEPTH-1:0][VALUE_W-1:0] unused_stash_value;
+  logic [STASH_DEPTH-1:0][KEY_W-1:0] unused_stash_keys;
   logic [VALUE_W-1:0] unused_move_value;
   logic unused_chain_read;
   logic [SIDX_W-1:0] unused_chain_read_sidx;
@@ -138,6 +139,7 @@ module szp_lookup_ai
       .events           (events),
       .stash_valid      (stash_valid),
       .stash_value      (unused_stash_value),
+      .stash_keys       (unused_stash_keys),
       .chain_idle       (unused_chain_idle),
       .chain_read       (unused_chain_read),
       .chain_read_sidx  (unused_chain_read_sidx),

@@ -34,7 +34,8 @@ module szp_lookup_coid
 
     // Delete of a terminal order at L
     input logic delete_valid,
-    input logic [VALUE_W-1:0] delete_value
+    input logic [VALUE_W-1:0] delete_value,
+    input logic [KEY_W-1:0] delete_key
 );
 
   localparam int unsigned ROWS = (NUM_HANDLES / BUCKET_SLOTS > 2) ? NUM_HANDLES / BUCKET_SLOTS : 2;
@@ -42,6 +43,8 @@ module szp_lookup_coid
   localparam int unsigned LAST = STAGE_LEDGER + 2;
   localparam int unsigned PLAN = STAGE_VERDICT;
   localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned RETRY_DEPTH = 4;
+  localparam int unsigned RETRY_LAST = 4;
 
   typedef struct packed {
     logic valid;
@@ -50,6 +53,16 @@ module szp_lookup_coid
     logic [ROW_W-1:0] row;
     logic [1:0] pos;
   } location_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [GEN_W-1:0] generation;
+  } removed_t;
+
+  typedef struct packed {
+    logic [KEY_W-1:0]   key;
+    logic [VALUE_W-1:0] value;
+  } delete_t;
 
   // Pipeline records, indexed by stage
   logic [LAST:1] stage_valid;
@@ -66,7 +79,7 @@ module szp_lookup_coid
   logic [2:1][VALUE_W-1:0] pend_value;
   loc_t [2:1] pend_loc;
   logic [2:1][1:0] pend_delete_valid;
-  logic [2:1][1:0][VALUE_W-1:0] pend_delete_value;
+  delete_t [2:1][1:0] pend_delete;
 
   // Core
   logic core_result_valid;
@@ -92,6 +105,9 @@ module szp_lookup_coid
   table_events_t events;
   logic [STASH_DEPTH-1:0] stash_valid;
   logic [STASH_DEPTH-1:0][VALUE_W-1:0] stash_value;
+  logic [STASH_DEPTH-1:0][KEY_W-1:0] stash_keys;
+  logic lane_valid;
+  logic [KEY_W-1:0] lane_key;
   logic unused_chain_idle;
   logic [VALUE_W-1:0] move_value;
   logic unused_move_value;
@@ -99,8 +115,35 @@ module szp_lookup_coid
   // Delete pipeline
   logic delete_request;
   logic [VALUE_W-1:0] delete_request_value;
+  logic [KEY_W-1:0] delete_request_key;
   logic delete_resolve;
   logic [VALUE_W-1:0] delete_resolve_value;
+  logic [KEY_W-1:0] delete_resolve_key;
+  logic location_remove;
+  target_t location_target;
+
+  // Generation last removed per handle
+  removed_t removed_data;
+  logic removed_write;
+  logic [HANDLE_INDEX_W-1:0] removed_write_index;
+  removed_t removed_write_data;
+  logic removed_last_valid;
+  logic [HANDLE_INDEX_W-1:0] removed_last_index;
+  removed_t removed_last_data;
+
+  // Deletes retried by key
+  logic [RETRY_DEPTH-1:0] retry_valid;
+  delete_t [RETRY_DEPTH-1:0] retry_entry;
+  logic retry_push;
+  logic retry_issue;
+  logic [$clog2(RETRY_DEPTH)-1:0] retry_head;
+  logic [RETRY_LAST:1] retry_stage_valid;
+  delete_t [RETRY_LAST:1] retry_stage;
+  logic [2:1] retry_overwritten;
+  logic retry_remove;
+  target_t retry_target;
+  logic retry_room;
+  logic [WAYS-1:0][ROW_W-1:0] delete_rows;
 
   // Location table
   logic location_read;
@@ -140,8 +183,8 @@ module szp_lookup_coid
       .rst              (rst),
       .init_valid       (init_valid && 32'(init_index) < ROWS),
       .init_row         (init_index[ROW_W-1:0]),
-      .lane_valid       (look_valid),
-      .lane_key         (look_key),
+      .lane_valid       (lane_valid),
+      .lane_key         (lane_key),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
       .result_value     (core_result_value),
@@ -160,6 +203,7 @@ module szp_lookup_coid
       .events           (events),
       .stash_valid      (stash_valid),
       .stash_value      (stash_value),
+      .stash_keys       (stash_keys),
       .chain_idle       (unused_chain_idle),
       .chain_read       (chain_read),
       .chain_read_sidx  (chain_read_sidx),
@@ -178,6 +222,41 @@ module szp_lookup_coid
       .wr_addr(location_write_index),
       .wr_data(location_write_data)
   );
+
+  szp_ram_1r1w #(
+      .DEPTH(NUM_HANDLES),
+      .WIDTH($bits(removed_t))
+  ) u_removed (
+      .clk    (clk),
+      .rd_en  (delete_request),
+      .rd_addr(delete_request_value[GEN_W+:HANDLE_INDEX_W]),
+      .rd_data(removed_data),
+      .wr_en  (removed_write),
+      .wr_addr(removed_write_index),
+      .wr_data(removed_write_data)
+  );
+
+  // Share the lookup port with keyed retries in cycles without an order
+  always_comb begin
+    retry_head = '0;
+    for (int slot = RETRY_DEPTH - 1; slot >= 0; slot--) begin
+      if (retry_valid[slot]) retry_head = ($clog2(RETRY_DEPTH))'(slot);
+    end
+    retry_issue = (|retry_valid) && !look_valid && !delete_valid && !init_valid;
+    lane_valid = look_valid || retry_issue;
+    lane_key = look_valid ? look_key : retry_entry[retry_head].key;
+  end
+
+  // Whether a retry not yet visible in the table covers a lookup result
+  function automatic logic retry_covers(input delete_t found);
+    retry_covers = 1'b0;
+    for (int unsigned slot = 0; slot < RETRY_DEPTH; slot++) begin
+      if (retry_valid[slot] && retry_entry[slot] == found) retry_covers = 1'b1;
+    end
+    for (int unsigned stage = 1; stage <= RETRY_LAST; stage++) begin
+      if (retry_stage_valid[stage] && retry_stage[stage] == found) retry_covers = 1'b1;
+    end
+  endfunction
 
   // High handle bits stay clear in builds with fewer handles
   assign unused_move_value = ^move_value;
@@ -211,15 +290,19 @@ module szp_lookup_coid
         );
       end
     end
-    // A delete that is still reading the location table is confirmed one cycle later
-    pend_delete_valid[1] <= {delete_request, delete_resolve && remove_target.valid};
-    pend_delete_value[1] <= {delete_request_value, delete_resolve_value};
+    // A delete that is still reading the location table is confirmed one cycle later, and one
+    // that misses there is covered by the retry entries from then on
+    pend_delete_valid[1] <= {delete_request, delete_resolve && location_remove};
+    pend_delete[1] <= {
+      delete_t'{key: delete_request_key, value: delete_request_value},
+      delete_t'{key: delete_resolve_key, value: delete_resolve_value}
+    };
     pend_hit[2] <= pend_hit[1];
     pend_value[2] <= pend_value[1];
     pend_loc[2] <= pend_loc[1];
     pend_delete_valid[2][0] <= pend_delete_valid[1][0];
-    pend_delete_valid[2][1] <= pend_delete_valid[1][1] && delete_resolve && remove_target.valid;
-    pend_delete_value[2] <= pend_delete_value[1];
+    pend_delete_valid[2][1] <= pend_delete_valid[1][1] && delete_resolve && location_remove;
+    pend_delete[2] <= pend_delete[1];
   end
 
   // Plan the insert at S+9
@@ -299,14 +382,17 @@ module szp_lookup_coid
     logic hit;
     logic [VALUE_W-1:0] value;
     track_t state;
+    delete_t found;
     hit   = pend_hit[2] || core_result_hit;
     value = pend_hit[2] ? pend_value[2] : core_result_value;
     state = core_result_track;
     if (pend_hit[2]) state.loc = pend_loc[2];
+    found = '{key: stage_key[2], value: value};
     for (int unsigned index = 0; index < 2; index++) begin
-      if (pend_delete_valid[2][index] && pend_delete_value[2][index] == value) hit = 1'b0;
+      if (pend_delete_valid[2][index] && pend_delete[2][index] == found) hit = 1'b0;
     end
-    result_hit <= core_result_valid && hit;
+    if (retry_covers(found)) hit = 1'b0;
+    result_hit <= core_result_valid && stage_valid[2] && hit;
     result_value <= value;
     stage_found <= {stage_found[LAST-1:3], value};
     stage_track[3] <= track(state, events);
@@ -349,9 +435,27 @@ module szp_lookup_coid
       location_last_valid <= location_write;
     end
     delete_request_value <= delete_value;
+    delete_request_key <= delete_key;
     delete_resolve_value <= delete_request_value;
-    location_last_index  <= location_write_index;
-    location_last_data   <= location_write_data;
+    delete_resolve_key <= delete_request_key;
+    delete_rows[0] <= ROW_W'(hash_way0(HASH_KEY_W'(delete_request_key)));
+    delete_rows[1] <= ROW_W'(hash_way1(HASH_KEY_W'(delete_request_key)));
+    location_last_index <= location_write_index;
+    location_last_data <= location_write_data;
+  end
+
+  // Remember the generation that each handle last removed, so a repeated delete misses
+  always_comb begin
+    removed_write = init_valid || location_remove;
+    removed_write_index = init_valid ? init_index : delete_resolve_value[GEN_W+:HANDLE_INDEX_W];
+    removed_write_data = '{valid: !init_valid, generation: delete_resolve_value[GEN_W-1:0]};
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) removed_last_valid <= 1'b0;
+    else removed_last_valid <= removed_write;
+    removed_last_index <= removed_write_index;
+    removed_last_data  <= removed_write_data;
   end
 
   // Share the location read port with queued invalidations
@@ -391,7 +495,12 @@ module szp_lookup_coid
     chain_check_generation <= stash_value[chain_read_sidx][GEN_W-1:0];
   end
 
+  // Match a delete against the location entry and the slot it names
   location_t resolve_location;
+  removed_t resolve_removed;
+  logic resolve_current;
+  logic resolve_in_stash;
+
   always_comb begin
     resolve_location = location_data;
     if (location_last_valid
@@ -404,23 +513,93 @@ module szp_lookup_coid
         resolve_location.valid = 1'b0;
       end
     end
+    resolve_removed = removed_data;
+    if (removed_last_valid
+        && removed_last_index == delete_resolve_value[GEN_W+:HANDLE_INDEX_W]) begin
+      resolve_removed = removed_last_data;
+    end
 
-    remove_target = '0;
-    if (delete_resolve && resolve_location.valid
-        && resolve_location.generation == delete_resolve_value[GEN_W-1:0]) begin
-      remove_target.valid = 1'b1;
-      remove_target.way   = resolve_location.way;
-      remove_target.pos   = resolve_location.pos;
-      remove_target.row   = row_t'(resolve_location.row);
-      for (int sidx = STASH_DEPTH - 1; sidx >= 0; sidx--) begin
-        if (stash_valid[sidx] && stash_value[sidx] == delete_resolve_value) begin
-          remove_target = '0;
-          remove_target.valid = 1'b1;
-          remove_target.stash = 1'b1;
-          remove_target.sidx = SIDX_W'(sidx);
-        end
+    resolve_current = delete_resolve && resolve_location.valid
+        && resolve_location.generation == delete_resolve_value[GEN_W-1:0]
+        && !(resolve_removed.valid
+        && resolve_removed.generation == delete_resolve_value[GEN_W-1:0]);
+
+    location_target = '0;
+    location_target.valid = 1'b1;
+    location_target.way = resolve_location.way;
+    location_target.pos = resolve_location.pos;
+    location_target.row = row_t'(resolve_location.row);
+    resolve_in_stash = 1'b0;
+    for (int sidx = STASH_DEPTH - 1; sidx >= 0; sidx--) begin
+      if (stash_valid[sidx] && stash_value[sidx] == delete_resolve_value
+          && stash_keys[sidx] == delete_resolve_key) begin
+        location_target = '0;
+        location_target.valid = 1'b1;
+        location_target.stash = 1'b1;
+        location_target.sidx = SIDX_W'(sidx);
+        resolve_in_stash = 1'b1;
       end
     end
+
+    // The key must hash to the bucket the entry names, otherwise it is retried by key
+    location_remove = resolve_current
+        && (resolve_in_stash || resolve_location.row == delete_rows[resolve_location.way]);
+    retry_push = delete_resolve && !location_remove;
+  end
+
+  // Remove a retried key if it still holds the delete's handle and generation
+  always_comb begin
+    retry_target = '0;
+    retry_target.valid = 1'b1;
+    retry_target.stash = core_result_track.loc.kind == LOC_STASH;
+    retry_target.way = core_result_track.loc.way;
+    retry_target.pos = core_result_track.loc.pos;
+    retry_target.row = core_result_track.rows[core_result_track.loc.way];
+    retry_target.sidx = core_result_track.loc.sidx;
+    retry_remove = retry_stage_valid[2] && core_result_hit
+        && core_result_value == retry_stage[2].value && core_result_track.loc.kind != LOC_NONE
+        && !retry_overwritten[2]
+        && !(insert_target[0].valid && insert_key[0] == retry_stage[2].key);
+
+    remove_target = '0;
+    if (location_remove) remove_target = location_target;
+    else if (retry_remove) remove_target = retry_target;
+  end
+
+  // Keep retries until a cycle without an order or a delete
+  always_comb begin
+    logic [RETRY_DEPTH-1:0] left;
+    left = retry_valid;
+    if (retry_issue) left[retry_head] = 1'b0;
+    retry_room = !(&left);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      retry_valid <= '0;
+      retry_stage_valid <= '0;
+    end else begin
+      logic [RETRY_DEPTH-1:0] next_valid;
+      logic placed;
+      next_valid = retry_valid;
+      if (retry_issue) next_valid[retry_head] = 1'b0;
+      placed = 1'b0;
+      for (int unsigned slot = 0; slot < RETRY_DEPTH; slot++) begin
+        if (retry_push && !placed && !next_valid[slot]) begin
+          next_valid[slot] = 1'b1;
+          retry_entry[slot] <= '{key: delete_resolve_key, value: delete_resolve_value};
+          placed = 1'b1;
+        end
+      end
+      retry_valid <= next_valid;
+      retry_stage_valid <= {retry_stage_valid[RETRY_LAST-1:1], retry_issue};
+    end
+    retry_stage <= {retry_stage[RETRY_LAST-1:1], retry_entry[retry_head]};
+
+    // An insert of the same key while the retry reads replaces the entry it found
+    retry_overwritten[1] <= insert_target[0].valid && insert_key[0] == retry_entry[retry_head].key;
+    retry_overwritten[2] <= retry_overwritten[1]
+        || (insert_target[0].valid && insert_key[0] == retry_stage[1].key);
   end
 
   // Queue an invalidation when an insert overwrites a stale entry that is still present

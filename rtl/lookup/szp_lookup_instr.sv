@@ -80,6 +80,7 @@ module szp_lookup_instr
   logic [STASH_DEPTH-1:0] stash_valid;
   logic chain_idle;
   logic [STASH_DEPTH-1:0][VALUE_W-1:0] unused_stash_value;
+  logic [STASH_DEPTH-1:0][KEY_W-1:0] unused_stash_keys;
   logic [VALUE_W-1:0] unused_move_value;
   logic unused_chain_read;
   logic [SIDX_W-1:0] unused_chain_read_sidx;
@@ -121,6 +122,7 @@ module szp_lookup_instr
       .events           (unused_events),
       .stash_valid      (stash_valid),
       .stash_value      (unused_stash_value),
+      .stash_keys       (unused_stash_keys),
       .chain_idle       (chain_idle),
       .chain_read       (unused_chain_read),
       .chain_read_sidx  (unused_chain_read_sidx),

@@ -77,25 +77,45 @@ package szp_lookup_pkg;
     rotate_left = (value << amount) | (value >> (32 - amount));
   endfunction
 
-  // Mix for way 0
-  function automatic logic [31:0] hash_way0(input logic [HASH_KEY_W-1:0] key);
+  // Spread one key word before folding
+  function automatic logic [31:0] spread(input logic [31:0] value, input int unsigned first,
+                                         input int unsigned second, input int unsigned third);
     logic [31:0] mix;
-    mix = key[31:0] ^ rotate_left(key[63:32], 11) ^ rotate_left(key[95:64], 22) ^ 32'h9E37_79B9;
-    mix = mix ^ (mix << 13);
-    mix = mix ^ (mix >> 17);
-    mix = mix ^ (mix << 5);
-    hash_way0 = mix ^ (mix >> 16);
+    mix = value ^ (value << first);
+    mix = mix ^ (mix >> second);
+    spread = mix ^ (mix << third);
   endfunction
 
-  // Mix for way 1
+  // One nonlinear round
+  function automatic logic [31:0] churn(input logic [31:0] value, input int unsigned low,
+                                        input int unsigned high, input int unsigned left,
+                                        input int unsigned right);
+    logic [31:0] mix;
+    mix   = value ^ (~rotate_left(value, low) & rotate_left(value, high));
+    mix   = mix ^ (mix << left);
+    churn = mix ^ (mix >> right);
+  endfunction
+
+  // Each word is spread on its own before the fold, and the rounds are nonlinear, because a
+  // linear hash maps structured keys (account times instrument, say) onto a fraction of the rows.
+  function automatic logic [31:0] hash_way0(input logic [HASH_KEY_W-1:0] key);
+    logic [31:0] mix;
+    mix = spread(key[31:0] ^ 32'h9E37_79B9, 13, 17, 5) ^
+        rotate_left(spread(key[63:32] ^ 32'h7F4A_7C15, 7, 9, 8), 11) ^
+        rotate_left(spread(key[95:64] ^ 32'h94D0_49BB, 5, 13, 11), 22);
+    mix = churn(mix, 1, 2, 13, 17);
+    mix = churn(mix, 5, 9, 5, 16);
+    hash_way0 = churn(mix, 3, 14, 7, 11);
+  endfunction
+
   function automatic logic [31:0] hash_way1(input logic [HASH_KEY_W-1:0] key);
     logic [31:0] mix;
-    mix = rotate_left(key[31:0], 16) ^ rotate_left(key[63:32], 3) ^ rotate_left(key[95:64], 27) ^
-        32'h85EB_CA6B;
-    mix = mix ^ (mix << 7);
-    mix = mix ^ (mix >> 9);
-    mix = mix ^ (mix << 8);
-    hash_way1 = mix ^ (mix >> 16);
+    mix = rotate_left(spread(key[31:0] ^ 32'h85EB_CA6B, 7, 9, 8), 16) ^
+        rotate_left(spread(key[63:32] ^ 32'hC2B2_AE35, 5, 13, 11), 3) ^
+        rotate_left(spread(key[95:64] ^ 32'h27D4_EB2F, 13, 17, 5), 27);
+    mix = churn(mix, 2, 7, 7, 9);
+    mix = churn(mix, 1, 11, 8, 13);
+    hash_way1 = churn(mix, 4, 13, 5, 16);
   endfunction
 
   // Slot index of a position

@@ -20,7 +20,11 @@ module szp_lookup_chk
     input logic ord_write_valid,
     input logic [AI_INDEX_W-1:0] ord_write_index,
     input logic exe_write_valid,
-    input logic [AI_INDEX_W-1:0] exe_write_index
+    input logic [AI_INDEX_W-1:0] exe_write_index,
+    input logic order_look,
+    input logic [TYPE_W-1:0] order_type,
+    input logic coid_plan,
+    input logic ai_allocate
 );
 
   localparam int unsigned INIT_CYCLES = NUM_HANDLES + 4;
@@ -39,6 +43,14 @@ module szp_lookup_chk
       else if (resp_valid) outstanding <= 1'b0;
       waited <= outstanding ? waited + 1 : 0;
     end
+  end
+
+  // Carry cancels to L
+  logic [STAGE_LEDGER:1] cancel_stage;
+
+  always_ff @(posedge clk) begin
+    if (rst) cancel_stage <= '0;
+    else cancel_stage <= {cancel_stage[STAGE_LEDGER-1:1], order_look && order_type == TYPE_CANCEL};
   end
 
   // Count the sweep
@@ -72,6 +84,11 @@ module szp_lookup_chk
         || ord_reason[combination] == REASON_CAPACITY_POSITIONS);
   end
 
+  // A cancel, a gate cancel with its zero COID included, changes no table
+  assert property (@(posedge clk) disable iff (rst)
+      cancel_stage[STAGE_LEDGER] |-> !coid_plan && !ai_allocate)
+  else $error("szp_lookup: a cancel changed a table");
+
   // Rows written at L are in range
   assert property (@(posedge clk) disable iff (rst)
       ord_write_valid |-> 32'(ord_write_index) < NUM_HANDLES);
@@ -97,5 +114,9 @@ bind szp_lookup szp_lookup_chk #(
     .ord_write_valid (lookup.ord_ai_write_valid),
     .ord_write_index (lookup.ord_ai_write_index),
     .exe_write_valid (lookup.exe_ai_write_valid),
-    .exe_write_index (lookup.exe_ai_write_index)
+    .exe_write_index (lookup.exe_ai_write_index),
+    .order_look      (order_look),
+    .order_type      (slot.ord.msg_type),
+    .coid_plan       (u_coid.stage_plan[szp_pkg::STAGE_LEDGER].valid),
+    .ai_allocate     (u_ai.pop_second)
 );

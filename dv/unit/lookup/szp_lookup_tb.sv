@@ -45,25 +45,36 @@ module szp_lookup_tb
   );
 
   // ---------------------------------------------------------------------------------------
-  // Hashes as the specification states them, used only to build colliding keys
+  // Row hashes of the design, rewritten here only to build colliding keys
   function automatic bit [31:0] rotl(bit [31:0] value, int amount);
     return (value << amount) | (value >> (32 - amount));
+  endfunction
+
+  function automatic bit [31:0] spread(bit [31:0] value, int first, int second, int third);
+    value ^= value << first;
+    value ^= value >> second;
+    return value ^ (value << third);
+  endfunction
+
+  function automatic bit [31:0] churn(bit [31:0] value, int low, int high, int left, int right);
+    value ^= ~rotl(value, low) & rotl(value, high);
+    value ^= value << left;
+    return value ^ (value >> right);
   endfunction
 
   function automatic int unsigned spec_row(bit [95:0] key, int way, int unsigned rows);
     bit [31:0] m;
     if (way == 0) begin
-      m = key[31:0] ^ rotl(key[63:32], 11) ^ rotl(key[95:64], 22) ^ 32'h9E3779B9;
-      m ^= m << 13;
-      m ^= m >> 17;
-      m ^= m << 5;
+      m = spread(key[31:0] ^ 32'h9E3779B9, 13, 17, 5) ^
+          rotl(spread(key[63:32] ^ 32'h7F4A7C15, 7, 9, 8), 11) ^
+          rotl(spread(key[95:64] ^ 32'h94D049BB, 5, 13, 11), 22);
+      m = churn(churn(churn(m, 1, 2, 13, 17), 5, 9, 5, 16), 3, 14, 7, 11);
     end else begin
-      m = rotl(key[31:0], 16) ^ rotl(key[63:32], 3) ^ rotl(key[95:64], 27) ^ 32'h85EBCA6B;
-      m ^= m << 7;
-      m ^= m >> 9;
-      m ^= m << 8;
+      m = rotl(spread(key[31:0] ^ 32'h85EBCA6B, 7, 9, 8), 16) ^
+          rotl(spread(key[63:32] ^ 32'hC2B2AE35, 5, 13, 11), 3) ^
+          rotl(spread(key[95:64] ^ 32'h27D4EB2F, 13, 17, 5), 27);
+      m = churn(churn(churn(m, 2, 7, 7, 9), 1, 11, 8, 13), 4, 13, 5, 16);
     end
-    m ^= m >> 16;
     return m % rows;
   endfunction
 
@@ -96,6 +107,7 @@ module szp_lookup_tb
     bit ord_valid;
     reason_e ord_reason;
     bit [7:0] ord_type;
+    bit gate_cancel;
     bit [63:0] coid;
     bit [15:0] account;
     bit [31:0] instrument;
@@ -162,6 +174,7 @@ module szp_lookup_tb
     s.ord_valid = 0;
     s.ord_reason = REASON_NONE;
     s.ord_type = 0;
+    s.gate_cancel = 0;
     s.coid = 0;
     s.account = 0;
     s.instrument = 0;
@@ -214,6 +227,9 @@ module szp_lookup_tb
   int unsigned cover_exe_full;
   int unsigned cover_combination_split;
   int unsigned cover_stale_delete;
+  int unsigned cover_reused_delete;
+  int unsigned cover_reissued_delete;
+  int unsigned cover_retry_removals;
   int unsigned cover_victim_lookups;
   int unsigned cover_decide_lookups;
   int unsigned cover_first_cycle_requests;
@@ -238,6 +254,9 @@ module szp_lookup_tb
   int unsigned end_percent;
   int unsigned free_percent;
   int unsigned silent_percent;
+  int unsigned reissue_percent;
+  int unsigned late_percent;
+  int unsigned delay_percent;
   int unsigned fill_percent;
   int unsigned reset_count;
   bit send_deletes;
@@ -545,6 +564,12 @@ module szp_lookup_tb
     s = empty_slot();
     session = cycle % SESSIONS;
     s.slot_valid = !init_busy;
+
+    // Give each session one slot in every six, leaving two free
+    if (scenario == "load") begin
+      session = (cycle % 6) % SESSIONS;
+      s.slot_valid = !init_busy && cycle % 6 < SESSIONS;
+    end
     s.session = 2'(session);
     if (s.slot_valid && plan_queue.size() > 0 && plan_queue[0].session == session
         && cycle - last_order[session] >= 6 && cycle - last_exe[session] >= 6) begin
@@ -579,8 +604,15 @@ module szp_lookup_tb
       s.ord_valid = 1;
       kind = random_below(100);
       s.ord_type = (kind < 55) ? TYPE_NEW : (kind < 80) ? TYPE_CANCEL : TYPE_REPLACE;
+      if (scenario == "load") s.ord_type = TYPE_NEW;
       s.coid = 64'(random_below(pool_coid)) + 64'h100;
       if (scenario == "race") s.coid = race_coids[session][random_below(3)];
+
+      // Gate cancels carry a zero COID
+      if (s.ord_type == TYPE_CANCEL && chance(10)) begin
+        s.gate_cancel = 1;
+        s.coid = 0;
+      end
       {s.account, s.instrument} = random_pair();
       if (chance(20) || scenario == "evict") s.instrument = random_instrument();
       if (scenario == "evict" && chance(80)) s.instrument = moving_instrument();
@@ -615,6 +647,7 @@ module szp_lookup_tb
     slot.ord = '0;
     slot.ord.msg_type = s.ord_type;
     slot.ord.session = 8'(s.session);
+    slot.ord.flags[FLAG_GATE_CANCEL] = s.gate_cancel;
     slot.ord.coid = s.coid;
     slot.ord.account = s.account;
     slot.ord.instrument = s.instrument;
@@ -783,19 +816,22 @@ module szp_lookup_tb
           if (send_deletes || chance(100 - silent_percent)) begin
             s.end_valid  = 1;
             s.end_handle = handle;
+            if (chance(reissue_percent)) begin
+              late_deletes.push_back('{handle: 16'(handle), generation: order_generation[handle]
+                                     });
+              cover_reissued_delete++;
+            end
           end else begin
             s.silent_end = 1;
             s.silent_handle = handle;
-            if (chance(30))
+            if (chance(delay_percent))
               late_deletes.push_back('{handle: 16'(handle), generation: order_generation[handle]
                                      });
           end
           break;
         end
       end
-      if (!send_deletes && !s.silent_end && !s.end_valid && late_deletes.size() > 0 && chance(
-              20
-          )) begin
+      if (!s.silent_end && !s.end_valid && late_deletes.size() > 0 && chance(late_percent)) begin
         handle_gen_t late;
         late = late_deletes.pop_front();
         s.late_delete = 1;
@@ -911,8 +947,9 @@ module szp_lookup_tb
     if (s.late_delete) begin
       if (coid_model.exists(
               s.late_key
-          ) && coid_model[s.late_key].handle == s.late_handle && coid_model[s.late_key].generation
-              == s.late_generation && order_generation[s.late_handle] == s.late_generation) begin
+          ) && coid_model[s.late_key].handle == s.late_handle &&
+              coid_model[s.late_key].generation == s.late_generation) begin
+        if (order_generation[s.late_handle] != s.late_generation) cover_reused_delete++;
         coid_model.delete(s.late_key);
       end else begin
         cover_stale_delete++;
@@ -983,7 +1020,8 @@ module szp_lookup_tb
     slot_t s;
     int unsigned used[3];
 
-    // Count chain moves and stash use of every table
+    // Count chain moves, keyed delete retries and stash use of every table
+    cover_retry_removals += dut.u_coid.retry_remove;
     moves[0] += dut.u_instr.u_core.move_valid;
     moves[1] += dut.u_coid.u_core.move_valid;
     moves[2] += dut.u_ai.u_core.move_valid;
@@ -1336,20 +1374,46 @@ module szp_lookup_tb
     plan_queue.push_back(plan);
   endtask
 
+  task automatic plan_end(bit [1:0] session, int unsigned handle);
+    plan_t plan;
+    plan = empty_plan(session);
+    plan.exe_valid = 1;
+    plan.exe_pair = 48'h7777_0000_0003;
+    plan.silent_end = 1;
+    plan.silent_handle = handle;
+    plan.delete_valid = 1;
+    plan.delete_handle = 16'(handle);
+    plan.delete_generation = order_generation[handle];
+    plan.delete_key = order_key[handle];
+    plan_queue.push_back(plan);
+  endtask
+
   task automatic run_plans();
     while (plan_queue.size() > 0 || command_queue.size() > 0 || command_busy) step();
     drain(24);
   endtask
 
   // Fill every table to its capacity on distinct keys
+  int unsigned capacity_accounts;
+  int unsigned capacity_base;
+  int unsigned capacity_stride;
+
   function automatic pair_t capacity_pair(int unsigned index);
-    return {16'(index % 4096), 32'h0200_0000 + 32'(index / 4096)};
+    return {
+      16'(index % capacity_accounts),
+      32'(capacity_base + (index / capacity_accounts) * capacity_stride)
+    };
   endfunction
 
   task automatic run_capacity();
     longint started;
     int unsigned filled;
     random_traffic = 0;
+    if (!$value$plusargs("accounts=%d", capacity_accounts)) capacity_accounts = 4096;
+    if (!$value$plusargs("base=%h", capacity_base)) capacity_base = 32'h0200_0000;
+    if (!$value$plusargs("stride=%d", capacity_stride)) capacity_stride = 1;
+    $display("capacity: pairs of %0d accounts, instruments from %h in steps of %0d",
+             capacity_accounts, capacity_base, capacity_stride);
     for (int unsigned index = 0; index < NUM_INSTRUMENTS; index++) begin
       command_queue.push_back('{op: 2'd1, id: 32'h0100_0000 + index * 13, index: 16'(index)});
     end
@@ -1504,6 +1568,118 @@ module szp_lookup_tb
     if (cover_stale_delete < 2) error("late deletes were not exercised");
   endtask
 
+  // Find a client order ID whose key shares both buckets of another
+  function automatic bit same_rows(bit [95:0] first, bit [95:0] second);
+    return spec_row(first, 0, HANDLE_ROWS) == spec_row(second, 0, HANDLE_ROWS) &&
+        spec_row(first, 1, HANDLE_ROWS) == spec_row(second, 1, HANDLE_ROWS);
+  endfunction
+
+  function automatic bit [63:0] same_buckets(coid_key_t key, bit [1:0] session, bit [63:0] from);
+    bit [63:0] coid;
+    coid = from;
+    while (!same_rows({30'd0, coid_key(session, coid)}, {30'd0, key})) coid++;
+    return coid;
+  endfunction
+
+  // A late delete after its handle was inserted again
+  task automatic delete_late();
+    coid_key_t   key;
+    coid_key_t   other;
+    handle_gen_t first;
+    handle_gen_t second;
+
+    $display("delete: a late delete after its handle was inserted again removes its key");
+    plan_order(2'd0, TYPE_NEW, 64'h51, 48'h0001_0000_0100, 1);
+    run_plans();
+    key   = coid_key(2'd0, 64'h51);
+    first = coid_model[key];
+    plan_silent_end(2'd1, first.handle);
+    run_plans();
+    while (next_handle() != first.handle) begin
+      int unsigned handle;
+      handle = next_handle();
+      plan_order(2'd2, TYPE_NEW, 64'h600 + 64'(handle), 48'h0002_0000_0100, 1);
+      run_plans();
+      plan_end(2'd3, handle);
+      run_plans();
+    end
+    plan_order(2'd2, TYPE_NEW, 64'h52, 48'h0001_0000_0100, 1);
+    run_plans();
+    other  = coid_key(2'd2, 64'h52);
+    second = coid_model[other];
+    if (second.handle != first.handle) error("second order did not take the first handle");
+    plan_delete(2'd3, first.handle, first.generation, key);
+    run_plans();
+    drain(40);
+    plan_order(2'd0, TYPE_CANCEL, 64'h51, 48'h0001_0000_0100, 2);
+    plan_order(2'd2, TYPE_CANCEL, 64'h52, 48'h0001_0000_0100, 2);
+    run_plans();
+    if (cover_reused_delete == 0) error("the late delete did not match its key");
+    plan_end(2'd3, second.handle);
+    run_plans();
+    if (cover_retry_removals == 0) error("no entry was removed by a keyed retry");
+  endtask
+
+  // A delete sent twice, after another key took its slot
+  task automatic delete_repeated();
+    coid_key_t key;
+    handle_gen_t first;
+    bit [63:0] coid;
+
+    $display("delete: a repeated delete leaves the next key in the slot alone");
+    plan_order(2'd0, TYPE_NEW, 64'h53, 48'h0001_0000_0100, 1);
+    run_plans();
+    key   = coid_key(2'd0, 64'h53);
+    first = coid_model[key];
+    plan_end(2'd1, first.handle);
+    run_plans();
+    coid = same_buckets(key, 2'd2, 64'h1000);
+    plan_order(2'd2, TYPE_NEW, coid, 48'h0001_0000_0100, 1);
+    run_plans();
+    plan_delete(2'd3, first.handle, first.generation, key);
+    run_plans();
+    drain(40);
+    plan_order(2'd2, TYPE_CANCEL, coid, 48'h0001_0000_0100, 2);
+    plan_order(2'd0, TYPE_CANCEL, 64'h53, 48'h0001_0000_0100, 2);
+    run_plans();
+    if (!coid_model.exists(coid_key(2'd2, coid))) error("the repeated delete changed the model");
+  endtask
+
+  // Deletes right behind the insert of their order
+  task automatic delete_behind();
+    coid_key_t key;
+    bit [63:0] coid;
+
+    $display("delete: deletes one, two and three cycles behind the insert of their order");
+    for (int unsigned gap = 1; gap <= 3; gap++) begin
+      int unsigned handle;
+      bit [7:0] generation;
+      handle = next_handle();
+      generation = order_generation.exists(handle) ? order_generation[handle] + 8'd1 : 8'd1;
+      coid = 64'h70 + 64'(gap);
+      key = coid_key(2'd0, coid);
+      plan_order(2'd0, TYPE_NEW, coid, 48'h0001_0000_0100, 1);
+      plan_delete(2'(gap), handle, generation, key);
+      run_plans();
+      if (coid_model.exists(key)) error($sformatf("delete %0d cycles behind was not applied", gap));
+      drain(40);
+      plan_order(2'd0, TYPE_CANCEL, coid, 48'h0001_0000_0100, 2);
+      run_plans();
+      plan_silent_end(2'd1, handle);
+      run_plans();
+    end
+  endtask
+
+  task automatic run_delete();
+    string part;
+    random_traffic = 0;
+    if (!$value$plusargs("part=%s", part)) part = "all";
+    if (part == "all" || part == "late") delete_late();
+    if (part == "all") reset_all(3);
+    if (part == "all" || part == "repeated") delete_repeated();
+    if (part == "all" || part == "behind") delete_behind();
+  endtask
+
   initial begin
     int unsigned resets_done;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
@@ -1526,6 +1702,10 @@ module szp_lookup_tb
     free_percent = 30;
     fill_percent = 60;
     send_deletes = 1;
+    silent_percent = 0;
+    reissue_percent = 0;
+    late_percent = 20;
+    delay_percent = 30;
     if (scenario != "reset") reset_count = 0;
     void'($value$plusargs("resets=%d", reset_count));
     errors = 0;
@@ -1539,6 +1719,25 @@ module szp_lookup_tb
     end
     reset_all(5);
     random_traffic = 1;
+    if (scenario == "churn") begin
+      // Delay some deletes past the reuse of their handle and send others twice
+      send_deletes = 0;
+      silent_percent = 30;
+      reissue_percent = 20;
+      late_percent = 40;
+      delay_percent = 100;
+      pool_coid = NUM_HANDLES;
+    end
+    if (scenario == "load") begin
+      // Insert and delete at the full rate of four sessions
+      order_percent = 100;
+      exe_percent = 100;
+      garbage_percent = 0;
+      accept_percent = 100;
+      end_percent = 100;
+      free_percent = 0;
+      late_percent = 0;
+    end
     if (scenario == "race") begin
       send_deletes = 0;
       if (!$value$plusargs("silent=%d", silent_percent)) silent_percent = 100;
@@ -1548,7 +1747,7 @@ module szp_lookup_tb
     end
 
     case (scenario)
-      "random", "race", "reset": begin
+      "random", "race", "reset", "churn", "load": begin
         resets_done = 0;
         run_random(run_cycles / (reset_count + 1));
         while (resets_done < reset_count) begin
@@ -1563,6 +1762,10 @@ module szp_lookup_tb
         if (scenario == "race" && (cover_inplace == 0 || cover_stale_delete == 0
             || (NUM_HANDLES < 32 && cover_race == 0) || (NUM_HANDLES >= 32 && moves[2] == 0))) begin
           error("free-position race, stale overwrite or late delete not seen");
+        end
+        if (scenario == "churn" && (cover_reused_delete == 0 || cover_reissued_delete == 0
+            || cover_stale_delete == 0 || cover_retry_removals == 0)) begin
+          error("late, reissued or stale deletes not seen");
         end
         if (scenario == "random" && NUM_HANDLES < 64
             && (cover_combination_split == 0 || cover_exe_full == 0)) begin
@@ -1582,6 +1785,7 @@ module szp_lookup_tb
       end
       "capacity": run_capacity();
       "stale": run_stale();
+      "delete": run_delete();
       "full": run_full();
       default: error({"unknown scenario ", scenario});
     endcase
@@ -1601,6 +1805,9 @@ module szp_lookup_tb
     $display("coverage: %0d requests in the first cycle after reset, %0d late deletes ignored",
              cover_first_cycle_requests, cover_stale_delete);
     $display("coverage: %0d client order ID capacity verdicts", cover_capacity_coid);
+    $display("coverage: %0d deletes after their handle was reused, %0d deletes sent twice",
+             cover_reused_delete, cover_reissued_delete);
+    $display("coverage: %0d entries removed by a keyed retry", cover_retry_removals);
     if (lookups_checked == 0) error("no lookup was checked");
     if (errors == 0) begin
       string name;
