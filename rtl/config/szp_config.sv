@@ -20,6 +20,9 @@ module szp_config
 
     input logic record_done,
     output logic [EPOCH_W-1:0] epoch,
+    output logic commit,
+    output logic [EPOCH_FIELD_W-1:0] committed_epoch,
+    input logic commit_hold,
 
     szp_cmd_if.requester instrument_command,
     szp_readback_if.requester readback,
@@ -28,6 +31,20 @@ module szp_config
     input logic [31:0] reference_dropped,
     input logic [NUM_SESSIONS-1:0][SEQ_W-1:0] order_sequence,
     input logic [NUM_SESSIONS-1:0][SEQ_W-1:0] execution_sequence,
+
+    output logic kill_global_state,
+    output logic [NUM_SESSIONS-1:0] kill_session_state,
+    output logic kill_account_command,
+    output logic kill_account_kill,
+    output logic [$clog2(NUM_ACCOUNTS)-1:0] kill_account_index,
+    output logic [NUM_SESSIONS-1:0] cancel_on_disconnect,
+    output logic [NUM_SESSIONS-1:0][15:0] cancel_gap,
+    input logic [NUM_SESSIONS-1:0] kill_disconnect,
+    input logic kill_busy,
+    input logic kill_done,
+    input logic kill_done_event,
+    input logic [NUM_SESSIONS-1:0] kill_waiting,
+    input logic kill_account_waiting,
 
     input  logic units_busy,
     output logic busy,
@@ -106,15 +123,17 @@ module szp_config
   engine_e instrument_state;
   logic [2:0] instrument_status;
   logic [INSTRUMENT_INDEX_W-1:0] instrument_result;
-  logic [WORD_W-1:0] kill_global;
-  logic [WORD_W-1:0] kill_session;
-  logic [WORD_W-1:0] kill_account;
-  logic [WORD_W-1:0] kill_command;
+  logic kill_global;
+  logic [NUM_SESSIONS-1:0] kill_session;
+  logic [ACCOUNT_FIELD_W-1:0] kill_account;
+  logic irq_kill_pending;
+  logic irq_kill_mask;
   logic session_cancel_on_disconnect[NUM_SESSIONS];
   logic [15:0] session_cancel_interval[NUM_SESSIONS];
   logic [1:0] read_table;
   logic [31:0] read_index;
   logic [INSTRUMENT_ID_W-1:0] read_key;
+  logic read_clear;
   engine_e readback_state;
   logic read_hit;
   logic [LIMIT_ENTRY_W-1:0] read_data;
@@ -142,7 +161,8 @@ module szp_config
 
   // Accept a write when address and data are both present and the response slot is free
   assign axil.awready = !rst && !busy && axil.awvalid && axil.wvalid
-      && (!axil.bvalid || axil.bready);
+      && (!axil.bvalid || axil.bready)
+      && !(commit_hold && word_of(axil.awaddr) == word_of(REG_COMMIT));
   assign axil.wready = axil.awready;
   assign axil.arready = !rst && !busy && axil.arvalid && (!axil.rvalid || axil.rready);
   assign write_fire = axil.awready;
@@ -202,10 +222,19 @@ module szp_config
           write_instrument_command = instrument_state == ENGINE_IDLE && axil.wdata >= 32'd1
               && axil.wdata <= 32'd3;
         end
-        word_of(REG_KILL_GLOBAL): write_kill_global = 1'b1;
-        word_of(REG_KILL_SESSION): write_kill_session = 1'b1;
+        word_of(REG_KILL_GLOBAL): write_kill_global = !kill_busy || axil.wdata[0] || !kill_global;
+        word_of(
+            REG_KILL_SESSION
+        ): begin
+          write_kill_session = !kill_busy || (kill_session & ~axil.wdata[NUM_SESSIONS-1:0]) == '0;
+        end
         word_of(REG_KILL_ACCOUNT): write_kill_account = 1'b1;
-        word_of(REG_KILL_CMD): write_kill_command = 1'b1;
+        word_of(
+            REG_KILL_CMD
+        ): begin
+          write_kill_command = (axil.wdata == 32'd1 && !kill_account_waiting
+              || axil.wdata == 32'd2 && !kill_busy) && 32'(kill_account) < NUM_ACCOUNTS;
+        end
         word_of(
             REG_READ_TABLE
         ): begin
@@ -216,8 +245,8 @@ module szp_config
         word_of(
             REG_READ_CMD
         ): begin
-          write_read_command = readback_state == ENGINE_IDLE && axil.wdata == 32'd1
-              && read_table != readback.TABLE_COUNTERS;
+          write_read_command = readback_state == ENGINE_IDLE && (axil.wdata == 32'd1
+              || axil.wdata == 32'd2 && read_table == readback.TABLE_COUNTERS);
         end
         default: begin
           if (axil.awaddr[AXIL_ADDR_W-1:WINDOW_W] == REG_STAGE_DATA[AXIL_ADDR_W-1:WINDOW_W]) begin
@@ -262,10 +291,13 @@ module szp_config
       scratch <= '0;
       record_seen <= 1'b0;
       anomaly_count <= '0;
-      kill_global <= '0;
+      kill_global <= 1'b0;
       kill_session <= '0;
       kill_account <= '0;
-      kill_command <= '0;
+      kill_account_command <= 1'b0;
+      kill_account_kill <= 1'b0;
+      irq_kill_pending <= 1'b0;
+      irq_kill_mask <= 1'b0;
     end else begin
       if (write_irq_status && axil.wdata[0]) irq_pending <= 1'b0;
       if (anomaly != '0) irq_pending <= 1'b1;
@@ -273,14 +305,32 @@ module szp_config
       if (write_scratch) scratch <= axil.wdata;
       if (record_done) record_seen <= 1'b1;
       if (anomaly != '0) anomaly_count <= anomaly_count + 32'd1;
-      if (write_kill_global) kill_global <= axil.wdata;
-      if (write_kill_session) kill_session <= axil.wdata;
-      if (write_kill_account) kill_account <= axil.wdata;
-      if (write_kill_command) kill_command <= axil.wdata;
+      if (write_kill_global) kill_global <= axil.wdata[0];
+      kill_session <= (write_kill_session ? axil.wdata[NUM_SESSIONS-1:0] : kill_session)
+          | kill_disconnect;
+      if (write_kill_account) kill_account <= axil.wdata[ACCOUNT_FIELD_W-1:0];
+      kill_account_command <= write_kill_command;
+      kill_account_kill <= axil.wdata == 32'd1;
+      if (write_irq_status && axil.wdata[1]) irq_kill_pending <= 1'b0;
+      if (kill_done_event) irq_kill_pending <= 1'b1;
+      if (write_irq_mask) irq_kill_mask <= axil.wdata[1];
     end
   end
 
-  assign irq = irq_pending && irq_mask;
+  assign irq = irq_pending && irq_mask || irq_kill_pending && irq_kill_mask;
+
+  // Kill state for the kill unit
+  assign kill_global_state = kill_global;
+  assign kill_session_state = kill_session;
+
+  always_ff @(posedge clk) begin
+    kill_account_index <= kill_account[$clog2(NUM_ACCOUNTS)-1:0];
+  end
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session_kill
+    assign cancel_on_disconnect[s] = session_cancel_on_disconnect[s];
+    assign cancel_gap[s] = session_cancel_interval[s];
+  end
 
   // Session registers
   always_ff @(posedge clk) begin
@@ -301,6 +351,9 @@ module szp_config
       end
     end
   end
+
+  assign commit = write_commit;
+  assign committed_epoch = committed[EPOCH_FIELD_W-1:0];
 
   // Epoch counters
   szp_config_epoch u_epoch (
@@ -478,6 +531,7 @@ module szp_config
       read_table <= '0;
       read_index <= '0;
       read_key <= '0;
+      read_clear <= 1'b0;
       readback_state <= ENGINE_IDLE;
       read_hit <= 1'b0;
       read_data <= '0;
@@ -486,7 +540,12 @@ module szp_config
       if (write_read_index) read_index <= axil.wdata;
       if (write_read_key) read_key <= axil.wdata;
       case (readback_state)
-        ENGINE_IDLE: if (write_read_command) readback_state <= ENGINE_REQUEST;
+        ENGINE_IDLE: begin
+          if (write_read_command) begin
+            read_clear <= axil.wdata == 32'd2;
+            readback_state <= ENGINE_REQUEST;
+          end
+        end
         ENGINE_REQUEST: if (readback.req_ready) readback_state <= ENGINE_WAIT;
         default: ;
       endcase
@@ -502,7 +561,9 @@ module szp_config
   assign readback.req_valid = readback_state == ENGINE_REQUEST;
   assign readback.req_table = read_table;
   assign readback.req_index = read_index;
-  assign readback.req_key   = read_key;
+  // The counters need no key, so it carries the clear request instead
+  assign readback.req_key = (read_table == readback.TABLE_COUNTERS)
+      ? INSTRUMENT_ID_W'(read_clear) : read_key;
 
   // Read mux
   always_comb begin
@@ -513,8 +574,8 @@ module szp_config
       word_of(REG_VERSION): read_value = VERSION_VALUE;
       word_of(REG_BUILD): read_value = BUILD_VALUE;
       word_of(REG_STATUS): read_value = {30'd0, record_seen, busy};
-      word_of(REG_IRQ_STATUS): read_value = {31'd0, irq_pending};
-      word_of(REG_IRQ_MASK): read_value = {31'd0, irq_mask};
+      word_of(REG_IRQ_STATUS): read_value = {30'd0, irq_kill_pending, irq_pending};
+      word_of(REG_IRQ_MASK): read_value = {30'd0, irq_kill_mask, irq_mask};
       word_of(REG_SCRATCH): read_value = scratch;
       word_of(REG_EPOCH_LOW): read_value = committed[WORD_W-1:0];
       word_of(REG_EPOCH_HIGH): read_value = committed[EPOCH_W-1:WORD_W];
@@ -533,11 +594,11 @@ module szp_config
           instrument_result, 9'd0, instrument_status, 3'd0, instrument_state != ENGINE_IDLE
         };
       end
-      word_of(REG_KILL_GLOBAL): read_value = kill_global;
-      word_of(REG_KILL_SESSION): read_value = kill_session;
-      word_of(REG_KILL_ACCOUNT): read_value = kill_account;
-      word_of(REG_KILL_CMD): read_value = kill_command;
-      word_of(REG_KILL_STATUS): read_value = '0;
+      word_of(REG_KILL_GLOBAL): read_value = {31'd0, kill_global};
+      word_of(REG_KILL_SESSION): read_value = 32'(kill_session);
+      word_of(REG_KILL_ACCOUNT): read_value = 32'(kill_account);
+      word_of(REG_KILL_CMD): read_value = '0;
+      word_of(REG_KILL_STATUS): read_value = {16'd0, 8'(kill_waiting), 6'd0, kill_done, kill_busy};
       word_of(REG_READ_TABLE): read_value = 32'(read_table);
       word_of(REG_READ_INDEX): read_value = read_index;
       word_of(REG_READ_KEY): read_value = read_key;

@@ -37,6 +37,9 @@ module tb_config #(
   logic [NUM_SESSIONS-1:0][SEQ_W-1:0] order_sequence;
   logic [NUM_SESSIONS-1:0][SEQ_W-1:0] execution_sequence;
   logic units_busy = 1'b0;
+  logic commit_pulse;
+  logic [EPOCH_FIELD_W-1:0] committed_epoch;
+  logic commit_hold = 1'b0;
   logic busy;
   logic irq;
   logic init_busy;
@@ -69,6 +72,9 @@ module tb_config #(
       .global_limits(global_limits),
       .record_done(record_done),
       .epoch(epoch),
+      .commit(commit_pulse),
+      .committed_epoch(committed_epoch),
+      .commit_hold(commit_hold),
       .instrument_command(instrument_command),
       .readback(readback),
       .anomaly(anomaly),
@@ -125,6 +131,9 @@ module tb_config #(
 
   // AXI master options
   logic fast;
+
+  // Cycle of the last limit table write by the staging engine
+  int table_write_cycle;
 
   function automatic logic [63:0] random64();
     return {$urandom(), $urandom()};
@@ -534,6 +543,23 @@ module tb_config #(
       anomaly_expected++;
     end
 
+    if (dut.access_write && (dut.access_request & dut.access_grant) != '0) begin
+      table_write_cycle = cycle;
+    end
+
+    if (!rst && commit_pulse !== (axil.awvalid && axil.wvalid && axil.awready
+        && axil.awaddr == REG_COMMIT && axil.wstrb == 4'hF)) begin
+      $display("ERROR cycle %0d: commit output %b", cycle, commit_pulse);
+      errors++;
+    end
+    if (!rst && !busy && committed_epoch !== EPOCH_FIELD_W'(committed_at(cycle))
+        && !(axil.awvalid && axil.wvalid && axil.awready
+        && (axil.awaddr == REG_EPOCH_LOW || axil.awaddr == REG_EPOCH_HIGH))) begin
+      $display("ERROR cycle %0d: committed epoch %h, expected %h", cycle, committed_epoch,
+               committed_at(cycle));
+      errors++;
+    end
+
     for (int t = 0; t < TABLES; t++) begin
       if (requests[t].exists(cycle - 2)) begin
         request = requests[t][cycle-2];
@@ -838,6 +864,150 @@ module tb_config #(
     fast = 1'b0;
   endtask
 
+  // Two writes a set number of cycles apart, with the response channel always ready
+  task automatic write_pair(input logic [15:0] first_address, input logic [31:0] first_data,
+                            input logic [15:0] second_address, input logic [31:0] second_data,
+                            input int gap, output int first_cycle, output int second_cycle);
+    axil.bready = 1'b1;
+    axil.wstrb = 4'hF;
+    axil.awaddr = first_address;
+    axil.wdata = first_data;
+    axil.awvalid = 1'b1;
+    axil.wvalid = 1'b1;
+    #1;
+    while (!axil.awready) begin
+      next_cycle();
+      #1;
+    end
+    first_cycle = cycle;
+    next_cycle();
+    axil.awvalid = 1'b0;
+    axil.wvalid = 1'b0;
+    while (cycle < first_cycle + gap) next_cycle();
+    axil.awaddr = second_address;
+    axil.wdata = second_data;
+    axil.awvalid = 1'b1;
+    axil.wvalid = 1'b1;
+    #1;
+    while (!axil.awready) begin
+      next_cycle();
+      #1;
+    end
+    second_cycle = cycle;
+    next_cycle();
+    axil.awvalid = 1'b0;
+    axil.wvalid = 1'b0;
+    while (axil.bvalid) next_cycle();
+    axil.bready = 1'b0;
+  endtask
+
+  // A staging write at every cycle from the commit to the end of the hold
+  task automatic test_hold_sweep();
+    int commit_cycle;
+    int command_cycle;
+    int first_cycle;
+    int second_cycle;
+    logic [3:0] error;
+    int done_cycle;
+    int table_number;
+    int unsigned index;
+    logic [LIMIT_ENTRY_W-1:0] entry;
+    version_t version;
+    int earliest;
+    $display("[%0t] staging write in each cycle from Tc to Tc+%0d", $time,
+             COMMIT_DELAY + STAGING_HOLD);
+    earliest = 1 << 30;
+    fast = 1'b1;
+    records_on = 1'b1;
+    for (int offset = 0; offset <= int'(COMMIT_DELAY + STAGING_HOLD); offset++) begin
+      table_number = offset % TABLES;
+      index = (table_number == 3) ? 0 : $urandom_range(0, depth_of(table_number) - 1);
+      entry = random_table_entry(table_number);
+      load_stage(table_number, index, entry);
+      forced_index = '{default: index};
+      forced_index[3] = 0;
+
+      // Offset 0 starts the write a cycle early, so that it is busy in the commit's cycle
+      if (offset == 0) begin
+        write_pair(REG_STAGE_CMD, 32'd1, REG_COMMIT, $urandom(), 1, first_cycle, second_cycle);
+        command_cycle = first_cycle;
+        commit_cycle  = second_cycle;
+      end else begin
+        write_pair(REG_COMMIT, $urandom(), REG_STAGE_CMD, 32'd1, offset, first_cycle,
+                   second_cycle);
+        commit_cycle  = first_cycle;
+        command_cycle = second_cycle;
+      end
+      if (command_cycle - commit_cycle != ((offset == 0) ? -1 : offset)) begin
+        $display("ERROR staging command at %0d, commit at %0d, offset %0d", command_cycle,
+                 commit_cycle, offset);
+        errors++;
+      end
+
+      // Records stamped just before the boundary read the entry while the write waits
+      forced_record = commit_cycle + int'(COMMIT_DELAY) - 1;
+      wait_stage(error, done_cycle);
+      forced_record = -100;
+      if (error != 0) begin
+        $display("ERROR staging at offset %0d ended with error %0d", offset, error);
+        errors++;
+      end
+      if (table_write_cycle <= command_cycle || offset < int'(COMMIT_DELAY + STAGING_HOLD)
+          && table_write_cycle < commit_cycle + int'(COMMIT_DELAY + STAGING_HOLD)) begin
+        $display("ERROR staging at offset %0d wrote its table at Tc+%0d, inside the hold", offset,
+                 table_write_cycle - commit_cycle);
+        errors++;
+      end
+      if (table_write_cycle - commit_cycle < earliest) earliest = table_write_cycle - commit_cycle;
+      version.from = committed_at(done_cycle) + 1;
+      version.data = stored_part(table_number, entry);
+      versions[table_number][row_of(table_number, index)].push_back(version);
+      if (committed_at(done_cycle) != committed_at(commit_cycle + 1)) begin
+        $display("ERROR another commit during the staging at offset %0d", offset);
+        errors++;
+      end
+      checks++;
+
+      // The next commit makes the entry current; read it back
+      commit(first_cycle);
+      wait_cycles(int'(COMMIT_DELAY + STAGING_HOLD) + 2);
+      stage_read_check(table_number, index);
+    end
+    $display("[%0t] earliest table write at Tc+%0d", $time, earliest);
+    records_on = 1'b0;
+    fast = 1'b0;
+  endtask
+
+  // A commit write waits while the audit unit holds commits; other writes go ahead
+  task automatic test_commit_hold();
+    int handshake;
+    int released;
+    int commits_before;
+    $display("[%0t] commit writes held by the audit unit", $time);
+    for (int trial = 0; trial < 8; trial++) begin
+      commit_hold = 1'b1;
+      write_expect(REG_SCRATCH, $urandom(), OKAY);
+      commits_before = commit_cycles.size();
+      fork
+        commit(handshake);
+      join_none
+      wait_cycles($urandom_range(5, 40));
+      if (commit_cycles.size() != commits_before) begin
+        $display("ERROR commit accepted while held");
+        errors++;
+      end
+      commit_hold = 1'b0;
+      released = cycle;
+      wait fork;
+      if (handshake < released) begin
+        $display("ERROR commit at %0d before the hold ended at %0d", handshake, released);
+        errors++;
+      end
+      checks++;
+      wait_cycles(int'(COMMIT_DELAY + STAGING_HOLD));
+    end
+  endtask
+
   // Tick constants that do not agree are refused and not written
   task automatic test_tick_refusal();
     logic [63:0] odd;
@@ -911,15 +1081,20 @@ module tb_config #(
     write_expect(REG_INSTR_CMD, 32'd4, SLVERR);
 
     for (int trial = 0; trial < 12; trial++) begin
-      readback_expect_table = 2'($urandom_range(0, 2));
+      logic [31:0] key;
+      logic [31:0] command;
+      readback_expect_table = 2'(trial % 4);
       readback_expect_index = $urandom();
-      readback_expect_key = $urandom();
+      key = $urandom();
+      command = (readback_expect_table == 2'd3) ? 32'($urandom_range(1, 2)) : 32'd1;
+      readback_expect_key = (readback_expect_table == 2'd3) ? 32'(command == 32'd2) : key;
       readback_reply_hit = 1'($urandom());
       readback_reply_data = random_entry_bits();
       write_expect(REG_READ_TABLE, 32'(readback_expect_table), OKAY);
       write_expect(REG_READ_INDEX, readback_expect_index, OKAY);
-      write_expect(REG_READ_KEY, readback_expect_key, OKAY);
-      write_expect(REG_READ_CMD, 32'd1, OKAY);
+      write_expect(REG_READ_KEY, key, OKAY);
+      if (readback_expect_table != 2'd3) write_expect(REG_READ_CMD, 32'd2, SLVERR);
+      write_expect(REG_READ_CMD, command, OKAY);
       write_expect(REG_READ_INDEX, 32'd0, SLVERR);
       do read_value(REG_READ_STATUS, status); while (status[0]);
       if (status !== {30'd0, readback_reply_hit, 1'b0}) begin
@@ -938,7 +1113,8 @@ module tb_config #(
       checks++;
     end
     write_expect(REG_READ_TABLE, 32'd3, OKAY);
-    write_expect(REG_READ_CMD, 32'd1, SLVERR);
+    write_expect(REG_READ_CMD, 32'd3, SLVERR);
+    write_expect(REG_READ_CMD, 32'd0, SLVERR);
     write_expect(REG_READ_TABLE, 32'd4, SLVERR);
     read_expect(REG_READ_TABLE, 32'd3, OKAY);
     read_expect(REG_READ_STATUS, {30'd0, readback_reply_hit, 1'b0}, OKAY);
@@ -1130,6 +1306,8 @@ module tb_config #(
     test_tick_refusal();
     test_commit_offsets();
     test_hold();
+    test_hold_sweep();
+    test_commit_hold();
     test_commands();
     test_interrupt();
     test_random(int'(operations));
