@@ -3,18 +3,19 @@
 module szp_decision
   import szp_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst,
-          szp_slot_if.unit        slot,
-          szp_lookup_if.user      lookup,
-          szp_verdict_if.decision static_verdict,
-          szp_verdict_if.decision order_verdict,
-          szp_verdict_if.decision exposure_verdict,
-          szp_verdict_if.decision rate_verdict,
-          szp_verdict_if.decision kill_verdict,
-          szp_order_ctx_if.user   order_ctx,
-          szp_ledger_if.decision  ledger,
-          szp_handoff_if.decision handoff
+    input logic                       clk,
+    input logic                       rst,
+          szp_slot_if.unit            slot,
+          szp_lookup_if.user          lookup,
+          szp_verdict_if.decision     static_verdict,
+          szp_verdict_if.decision     order_verdict,
+          szp_verdict_if.decision     exposure_verdict,
+          szp_verdict_if.decision     rate_verdict,
+          szp_verdict_if.decision     kill_verdict,
+          szp_order_ctx_if.user       order_ctx,
+          szp_ledger_if.decision      ledger,
+          szp_handoff_if.decision     handoff,
+          szp_gate_cancel_if.decision gate_cancel
 );
 
   localparam int unsigned CARRY_DEPTH = 16;
@@ -37,6 +38,7 @@ module szp_decision
   logic       [STAGE_HANDOFF:STAGE_SLOT+1]                slot_valid_q;
   logic       [STAGE_HANDOFF:STAGE_SLOT+1]                ord_valid_q;
   logic       [ STAGE_LEDGER:STAGE_SLOT+1]                exe_valid_q;
+  logic       [STAGE_HANDOFF:STAGE_SLOT+1]                gate_q;
   logic       [STAGE_HANDOFF:STAGE_SLOT+1][SESSION_W-1:0] session_q;
   reason_e    [ STAGE_LEDGER:STAGE_SLOT+1]                framing_q;
 
@@ -51,6 +53,8 @@ module szp_decision
   logic                                                   handoff_keep_handle;
   logic       [              HANDLE_W-1:0]                handoff_handle;
   logic       [                 GEN_W-1:0]                handoff_generation;
+  order_rec_t                                             handoff_matched;
+  reason_e    [          COMBINATIONS-1:0]                client_verdict;
 
   order_rec_t                                             carry_rec;
   logic       [               CARRY_W-1:0]                carry_write;
@@ -72,10 +76,14 @@ module szp_decision
       slot_valid_q <= '0;
       ord_valid_q  <= '0;
       exe_valid_q  <= '0;
+      gate_q       <= '0;
     end else begin
       slot_valid_q <= {slot_valid_q[STAGE_HANDOFF-1:STAGE_SLOT+1], slot.slot_valid};
-      ord_valid_q  <= {ord_valid_q[STAGE_HANDOFF-1:STAGE_SLOT+1], slot.ord_valid};
-      exe_valid_q  <= {exe_valid_q[STAGE_LEDGER-1:STAGE_SLOT+1], slot.exe_valid};
+      ord_valid_q <= {ord_valid_q[STAGE_HANDOFF-1:STAGE_SLOT+1], slot.ord_valid};
+      exe_valid_q <= {exe_valid_q[STAGE_LEDGER-1:STAGE_SLOT+1], slot.exe_valid};
+      gate_q <= {
+        gate_q[STAGE_HANDOFF-1:STAGE_SLOT+1], slot.ord_valid && slot.ord.flags[FLAG_GATE_CANCEL]
+      };
     end
   end
 
@@ -107,7 +115,7 @@ module szp_decision
 
   // Combine verdicts per accept combination at stage 9
   for (genvar combination = 0; combination < COMBINATIONS; combination++) begin : g_combine
-    assign verdict[combination] = first_reason(
+    assign client_verdict[combination] = first_reason(
         first_reason(
             framing_q[STAGE_VERDICT], lookup.ord_reason[combination]
         ),
@@ -118,11 +126,12 @@ module szp_decision
             first_reason(
                 exposure_verdict.reason[combination],
                 first_reason(
-                    rate_verdict.reason[combination], kill_verdict.reason[combination]
-                )
-            )
-        )
+                    rate_verdict.reason[combination], kill_verdict.reason[combination])))
     );
+
+    // Judge a gate cancel by the order verdict alone
+    assign verdict[combination] = gate_q[STAGE_VERDICT] ? order_verdict.reason[combination]
+        : client_verdict[combination];
   end
 
   always_ff @(posedge clk) begin
@@ -156,6 +165,7 @@ module szp_decision
     handoff_keep_handle <= framing_q[STAGE_LEDGER] == REASON_NONE;
     handoff_handle      <= order_ctx.handle;
     handoff_generation  <= order_ctx.generation;
+    handoff_matched     <= order_ctx.matched;
   end
 
   // Build the forwarded order or the reject
@@ -185,9 +195,30 @@ module szp_decision
     end
   end
 
-  assign handoff.valid   = ord_valid_q[STAGE_HANDOFF];
+  assign handoff.valid = ord_valid_q[STAGE_HANDOFF] && !gate_q[STAGE_HANDOFF];
   assign handoff.session = session_q[STAGE_HANDOFF];
-  assign handoff.accept  = handoff_accept;
-  assign handoff.launch  = carry_read[CARRY_W-1-:STAMP_W];
+  assign handoff.accept = handoff_accept;
+  assign handoff.launch = carry_read[CARRY_W-1-:STAMP_W];
+
+  // Return refused gate cancels to the kill unit at L
+  assign gate_cancel.drop_valid = ord_valid_q[STAGE_LEDGER] && gate_q[STAGE_LEDGER] && !ord_accept;
+  assign gate_cancel.drop_session = session_q[STAGE_LEDGER];
+
+  // Send accepted gate cancels to their egress, built from the order they matched
+  always_comb begin
+    gate_cancel.send_rec = handoff_matched;
+    gate_cancel.send_rec.msg_type = TYPE_CANCEL;
+    gate_cancel.send_rec.tif = '0;
+    gate_cancel.send_rec.seq_num = '0;
+    gate_cancel.send_rec.reason = '0;
+    gate_cancel.send_rec.epoch = '0;
+    gate_cancel.send_rec.reserved = '0;
+    gate_cancel.send_rec.flags = '0;
+    gate_cancel.send_rec.flags[FLAG_GATE_CANCEL] = 1'b1;
+  end
+
+  assign gate_cancel.send_valid = ord_valid_q[STAGE_HANDOFF] && gate_q[STAGE_HANDOFF]
+      && handoff_accept;
+  assign gate_cancel.send_session = session_q[STAGE_HANDOFF];
 
 endmodule

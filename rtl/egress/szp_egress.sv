@@ -13,6 +13,7 @@ module szp_egress
     input  order_rec_t                        cancel_rec,
     output logic                              cancel_ready,
     output logic                              window_free,
+    output logic                              cancel_started,
     output logic                              stall_hold,
     output logic                              m_ord_tvalid,
     input  logic                              m_ord_tready,
@@ -49,9 +50,11 @@ module szp_egress
 
   logic [ORD_COUNT_W-1:0] ord_count;
   logic                   ord_busy;
+  logic                   ord_started;
   logic                   ord_pop;
   logic [RSP_COUNT_W-1:0] rsp_count;
   logic                   rsp_busy;
+  logic                   rsp_started;
   logic                   rsp_pop;
   logic                   unused_rsp;
 
@@ -91,8 +94,8 @@ module szp_egress
     end
   end
 
-  // Offer a window when m_ord sends nothing, has nothing due and has no launch reserved
-  // before a cancel taken now would end
+  // Offer a window when m_ord is free from the next cycle and has no launch reserved before a
+  // cancel taken now would end
   assign window_free = !rst && !ord_busy && (reserve[WINDOW_LAST:1] == '0);
   assign cancel_ready = window_free;
   assign insert = cancel_valid && window_free;
@@ -106,6 +109,9 @@ module szp_egress
       cancel_queued <= 1'b0;
     end
   end
+
+  // An inserted gate cancel is at the head, so the next start is its first beat
+  assign cancel_started = cancel_queued && ord_started;
 
   // Hold the framers while a buffer could not take every record in flight
   assign stall_hold = (ord_count - ORD_COUNT_W'(cancel_queued) >= ORD_COUNT_W'(HOLD_LEVEL)) ||
@@ -129,6 +135,7 @@ module szp_egress
       .m_tlast    (m_ord_tlast),
       .count      (ord_count),
       .busy       (ord_busy),
+      .started    (ord_started),
       .pop        (ord_pop)
   );
 
@@ -150,10 +157,11 @@ module szp_egress
       .m_tlast    (m_rsp_tlast),
       .count      (rsp_count),
       .busy       (rsp_busy),
+      .started    (rsp_started),
       .pop        (rsp_pop)
   );
 
   // Only m_ord offers windows to gate cancels
-  assign unused_rsp = rsp_busy ^ rsp_pop;
+  assign unused_rsp = rsp_busy ^ rsp_pop ^ rsp_started;
 
 endmodule

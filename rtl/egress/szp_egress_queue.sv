@@ -21,6 +21,7 @@ module szp_egress_queue
     output logic                     m_tlast,
     output logic       [COUNT_W-1:0] count,
     output logic                     busy,
+    output logic                     started,
     output logic                     pop
 );
 
@@ -37,12 +38,13 @@ module szp_egress_queue
     return (index == '0) ? LAST_INDEX : index - 1'b1;
   endfunction
 
-  logic [    RECORD_W-1:0] slot_rec    [DEPTH];
-  logic [     STAMP_W-1:0] slot_launch [DEPTH];
+  logic [    RECORD_W-1:0] slot_rec     [DEPTH];
+  logic [     STAMP_W-1:0] slot_launch  [DEPTH];
 
   logic [     INDEX_W-1:0] read_index;
   logic [     INDEX_W-1:0] write_index;
   logic [     INDEX_W-1:0] due_index;
+  logic [     INDEX_W-1:0] insert_index;
   logic [     COUNT_W-1:0] due_count;
   logic                    sending;
   logic [BEAT_INDEX_W-1:0] beat;
@@ -65,9 +67,13 @@ module szp_egress_queue
   assign advance = output_free && sending;
   assign start = output_free && !sending && head_due;
   assign pop = advance && (beat == LAST_BEAT - 1'b1);
+  assign started = start;
   assign load_beat = start ? '0 : beat + 1'b1;
   assign head_rec = slot_rec[read_index];
-  assign busy = sending || (due_count != '0);
+
+  // Free the output for a gate cancel from the cycle that loads the last beat, so that gate
+  // cancels can follow each other every RECORD_BEATS cycles.
+  assign busy = (sending && !pop) || (due_count != COUNT_W'(pop));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -97,6 +103,9 @@ module szp_egress_queue
   // Drop tvalid in the first cycle of reset, because no port may offer a transfer in reset
   assign m_tvalid = tvalid_q && !rst;
 
+  // Put a gate cancel ahead of the head, or in the slot of the record that leaves this cycle
+  assign insert_index = pop ? read_index : previous_index(read_index);
+
   // Store records
   always_ff @(posedge clk) begin
     if (push) begin
@@ -104,7 +113,7 @@ module szp_egress_queue
       slot_launch[write_index] <= push_launch;
     end
     if (insert) begin
-      slot_rec[previous_index(read_index)] <= insert_rec;
+      slot_rec[insert_index] <= insert_rec;
     end
   end
 
@@ -117,9 +126,9 @@ module szp_egress_queue
       count       <= '0;
       due_count   <= '0;
     end else begin
-      if (pop) begin
+      if (pop && !insert) begin
         read_index <= next_index(read_index);
-      end else if (insert) begin
+      end else if (insert && !pop) begin
         read_index <= previous_index(read_index);
       end
       if (push) begin

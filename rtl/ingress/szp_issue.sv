@@ -7,9 +7,10 @@ module szp_issue
 ) (
     input logic                    clk,
     input logic                    rst,
-          szp_rec_if.issue         ord_rec [NUM_SESSIONS],
-          szp_rec_if.issue         exe_rec [NUM_SESSIONS],
+          szp_rec_if.issue         ord_rec    [NUM_SESSIONS],
+          szp_rec_if.issue         exe_rec    [NUM_SESSIONS],
           szp_readback_if.injector readback,
+          szp_gate_cancel_if.issue gate_cancel,
           szp_slot_if.issue        slot
 );
 
@@ -20,32 +21,35 @@ module szp_issue
     $error("szp_issue: NUM_SESSIONS %0d out of range", NUM_SESSIONS);
   end
 
-  logic    [      SLOT_W-1:0]               slot_session;
+  logic       [      SLOT_W-1:0]               slot_session;
 
   // Framer outputs, one per lane and session
-  logic    [NUM_SESSIONS-1:0]               ord_in_valid;
-  logic    [NUM_SESSIONS-1:0][RECORD_W-1:0] ord_in_rec;
-  reason_e [NUM_SESSIONS-1:0]               ord_in_reason;
-  logic    [NUM_SESSIONS-1:0][ STAMP_W-1:0] ord_in_launch;
-  logic    [NUM_SESSIONS-1:0][ EPOCH_W-1:0] ord_in_epoch;
-  logic    [NUM_SESSIONS-1:0]               exe_in_valid;
-  logic    [NUM_SESSIONS-1:0][RECORD_W-1:0] exe_in_rec;
-  reason_e [NUM_SESSIONS-1:0]               exe_in_reason;
-  logic    [NUM_SESSIONS-1:0][ STAMP_W-1:0] exe_in_launch;
+  logic       [NUM_SESSIONS-1:0]               ord_in_valid;
+  logic       [NUM_SESSIONS-1:0][RECORD_W-1:0] ord_in_rec;
+  reason_e    [NUM_SESSIONS-1:0]               ord_in_reason;
+  logic       [NUM_SESSIONS-1:0][ STAMP_W-1:0] ord_in_launch;
+  logic       [NUM_SESSIONS-1:0][ EPOCH_W-1:0] ord_in_epoch;
+  logic       [NUM_SESSIONS-1:0]               exe_in_valid;
+  logic       [NUM_SESSIONS-1:0][RECORD_W-1:0] exe_in_rec;
+  reason_e    [NUM_SESSIONS-1:0]               exe_in_reason;
+  logic       [NUM_SESSIONS-1:0][ STAMP_W-1:0] exe_in_launch;
 
   // Records waiting for their slot
-  logic    [NUM_SESSIONS-1:0]               ord_wait_valid;
-  logic    [NUM_SESSIONS-1:0][RECORD_W-1:0] ord_wait_rec;
-  reason_e [NUM_SESSIONS-1:0]               ord_wait_reason;
-  logic    [NUM_SESSIONS-1:0][ STAMP_W-1:0] ord_wait_launch;
-  logic    [NUM_SESSIONS-1:0][ EPOCH_W-1:0] ord_wait_epoch;
-  logic    [NUM_SESSIONS-1:0]               exe_wait_valid;
-  logic    [NUM_SESSIONS-1:0][RECORD_W-1:0] exe_wait_rec;
-  reason_e [NUM_SESSIONS-1:0]               exe_wait_reason;
-  logic    [NUM_SESSIONS-1:0][ STAMP_W-1:0] exe_wait_launch;
+  logic       [NUM_SESSIONS-1:0]               ord_wait_valid;
+  logic       [NUM_SESSIONS-1:0][RECORD_W-1:0] ord_wait_rec;
+  reason_e    [NUM_SESSIONS-1:0]               ord_wait_reason;
+  logic       [NUM_SESSIONS-1:0][ STAMP_W-1:0] ord_wait_launch;
+  logic       [NUM_SESSIONS-1:0][ EPOCH_W-1:0] ord_wait_epoch;
+  logic       [NUM_SESSIONS-1:0]               exe_wait_valid;
+  logic       [NUM_SESSIONS-1:0][RECORD_W-1:0] exe_wait_rec;
+  reason_e    [NUM_SESSIONS-1:0]               exe_wait_reason;
+  logic       [NUM_SESSIONS-1:0][ STAMP_W-1:0] exe_wait_launch;
 
-  logic                                     ord_issue;
-  logic                                     exe_issue;
+  logic                                        ord_issue;
+  logic                                        exe_issue;
+  logic                                        cancel_issue;
+  order_rec_t                                  cancel_rec;
+  order_rec_t                                  client_rec;
 
   // Step the slot session
   always_ff @(posedge clk) begin
@@ -105,22 +109,50 @@ module szp_issue
   assign ord_issue = ord_wait_valid[slot_session] || ord_in_valid[slot_session];
   assign exe_issue = exe_wait_valid[slot_session] || exe_in_valid[slot_session];
 
+  // Place a gate cancel in an order lane that no client record uses
+  assign cancel_issue = !rst && !ord_issue && gate_cancel.offer_valid[slot_session];
+
+  for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_take
+    assign gate_cancel.take[session] = cancel_issue && slot_session == SLOT_W'(session);
+  end
+
+  always_comb begin
+    cancel_rec = '0;
+    cancel_rec.msg_type = TYPE_CANCEL;
+    cancel_rec.session = SESSION_FIELD_W'(slot_session);
+    cancel_rec.handle = gate_cancel.offer_handle[slot_session];
+    cancel_rec.generation = gate_cancel.offer_generation[slot_session];
+    cancel_rec.account = gate_cancel.offer_account[slot_session];
+    cancel_rec.flags[FLAG_GATE_CANCEL] = 1'b1;
+  end
+
   assign slot.session = SESSION_W'(slot_session);
-  assign slot.ord_valid = ord_issue;
+  assign slot.ord_valid = ord_issue || cancel_issue;
   assign slot.exe_valid = exe_issue;
-  assign slot.slot_valid = ord_issue || exe_issue || slot.rb_valid;
+  assign slot.slot_valid = ord_issue || cancel_issue || exe_issue || slot.rb_valid;
 
   always_comb begin
     if (ord_wait_valid[slot_session]) begin
-      slot.ord        = order_rec_t'(ord_wait_rec[slot_session]);
+      client_rec      = order_rec_t'(ord_wait_rec[slot_session]);
       slot.ord_reason = ord_wait_reason[slot_session];
       slot.ord_launch = ord_wait_launch[slot_session];
       slot.ord_epoch  = ord_wait_epoch[slot_session];
     end else begin
-      slot.ord        = order_rec_t'(ord_in_rec[slot_session]);
+      client_rec      = order_rec_t'(ord_in_rec[slot_session]);
       slot.ord_reason = ord_in_reason[slot_session];
       slot.ord_launch = ord_in_launch[slot_session];
       slot.ord_epoch  = ord_in_epoch[slot_session];
+    end
+
+    // Clear client flags, because flag bit 0 marks a gate cancel down the pipeline
+    client_rec.flags = '0;
+    slot.ord = client_rec;
+
+    if (cancel_issue) begin
+      slot.ord        = cancel_rec;
+      slot.ord_reason = REASON_NONE;
+      slot.ord_launch = '0;
+      slot.ord_epoch  = '0;
     end
 
     if (exe_wait_valid[slot_session]) begin
@@ -135,7 +167,7 @@ module szp_issue
   end
 
   // Place readback requests in slots with no order
-  assign readback.req_ready = readback.req_valid && !ord_issue && !rst;
+  assign readback.req_ready = readback.req_valid && !ord_issue && !cancel_issue && !rst;
   assign slot.rb_valid = readback.req_ready;
   assign slot.rb_table = readback.req_table;
   assign slot.rb_index = readback.req_index;

@@ -38,8 +38,9 @@ module szp_egress_queue_chk
   assert property (@(posedge clk) disable iff (rst) due_count == '0 |-> due_index == read_index)
   else $error("szp_egress_queue_chk: due pointer apart from the head with nothing due");
 
-  // Check that a gate cancel only enters an idle queue
-  assert property (@(posedge clk) disable iff (rst) insert |-> !sending && due_count == '0 && !mark)
+  // Check that a gate cancel only enters a queue that is idle or loading its last due beat
+  assert property (@(posedge clk) disable iff (rst)
+      insert |-> (sending ? pop && due_count == 1 : due_count == '0) && !mark)
   else $error("szp_egress_queue_chk: gate cancel inserted while the queue was busy");
 
   // Check the stream handshake

@@ -5,6 +5,7 @@ rtl/if/szp_verdict_if.sv
 rtl/if/szp_order_ctx_if.sv
 rtl/if/szp_ledger_if.sv
 rtl/if/szp_handoff_if.sv
+rtl/kill/szp_gate_cancel_if.sv
 rtl/common/szp_ram_1r1w.sv
 rtl/sva/szp_ram_1r1w_checker.sv
 rtl/sva/szp_common_bind.sv

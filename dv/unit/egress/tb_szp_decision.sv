@@ -11,6 +11,7 @@ module tb_szp_decision;
     bit                  slot_valid;
     bit                  ord_valid;
     bit                  exe_valid;
+    bit                  gate;
     logic [1:0]          session;
     order_rec_t          rec;
     reason_e             framing;
@@ -19,6 +20,7 @@ module tb_szp_decision;
     reason_e             verdict[SOURCES][COMBINATIONS];
     logic [HANDLE_W-1:0] handle;
     logic [GEN_W-1:0]    generation;
+    order_rec_t          matched;
   } slot_t;
 
   logic clk;
@@ -39,6 +41,7 @@ module tb_szp_decision;
   szp_order_ctx_if order_ctx (.clk(clk));
   szp_ledger_if ledger (.clk(clk));
   szp_handoff_if handoff (.clk(clk));
+  szp_gate_cancel_if gate_cancel (.clk(clk));
 
   szp_decision u_decision (
       .clk             (clk),
@@ -52,7 +55,8 @@ module tb_szp_decision;
       .kill_verdict    (kill_verdict),
       .order_ctx       (order_ctx),
       .ledger          (ledger),
-      .handoff         (handoff)
+      .handoff         (handoff),
+      .gate_cancel     (gate_cancel)
   );
 
   string test_name;
@@ -60,6 +64,9 @@ module tb_szp_decision;
   int    percent_order;
   int    percent_clean;
   int    percent_reset;
+  int    percent_gate;
+  int    gate_sent;
+  int    gate_dropped;
   int    errors;
   int    accepts;
   int    rejects;
@@ -90,6 +97,9 @@ module tb_szp_decision;
     item.session = 2'(at % MAX_SESSIONS);
     for (int word = 0; word < RECORD_W / 32; word++) item.rec[32*word+:32] = $urandom();
     item.rec.msg_type = types[(chance(85)!=0)?$urandom_range(2) : $urandom_range(4, 3)];
+    item.gate = item.ord_valid && chance(percent_gate) != 0;
+    item.rec.flags[FLAG_GATE_CANCEL] = item.gate;
+    if (item.gate) item.rec.msg_type = TYPE_CANCEL;
     item.framing = (chance(85) != 0) ? REASON_NONE :
         reason_e'($urandom_range(int'(REASON_BAD_FIELD), int'(REASON_MALFORMED_LENGTH)));
     item.launch = STAMP_W'($urandom());
@@ -109,6 +119,7 @@ module tb_szp_decision;
     end
     item.handle = HANDLE_W'($urandom());
     item.generation = GEN_W'($urandom());
+    for (int word = 0; word < RECORD_W / 32; word++) item.matched[32*word+:32] = $urandom();
     return item;
   endfunction
 
@@ -116,8 +127,10 @@ module tb_szp_decision;
   function automatic reason_e model_reason(slot_t item, logic [1:0] combination);
     int best;
     best = 1 << REASON_W;
-    if (item.framing != REASON_NONE) best = int'(item.framing);
+    if (item.framing != REASON_NONE && !item.gate) best = int'(item.framing);
     for (int source = 0; source < SOURCES; source++) begin
+      // A gate cancel is judged by the order verdict (source 2) alone
+      if (item.gate && source != 2) continue;
       if (item.verdict[source][combination] != REASON_NONE &&
           int'(item.verdict[source][combination]) < best) begin
         best = int'(item.verdict[source][combination]);
@@ -164,6 +177,9 @@ module tb_szp_decision;
     percent_order = 70;
     percent_clean = 80;
     percent_reset = 0;
+    percent_gate = 0;
+    gate_sent = 0;
+    gate_dropped = 0;
     case (test_name)
       "decision_random": ;
       "decision_priority": percent_clean = 30;
@@ -171,7 +187,14 @@ module tb_szp_decision;
         percent_order = 90;
         percent_clean = 90;
       end
-      "decision_reset": percent_reset = 1;
+      "decision_reset": begin
+        percent_reset = 1;
+        percent_gate  = 10;
+      end
+      "decision_gate_cancel": begin
+        percent_gate  = 40;
+        percent_clean = 60;
+      end
       default: begin
         $display("ERROR unknown test %s", test_name);
         $fatal(1);
@@ -251,7 +274,9 @@ module tb_szp_decision;
       if (slots.exists(cycle - STAGE_LEDGER)) begin
         order_ctx.handle     = slots[cycle-STAGE_LEDGER].handle;
         order_ctx.generation = slots[cycle-STAGE_LEDGER].generation;
+        order_ctx.matched    = slots[cycle-STAGE_LEDGER].matched;
       end else begin
+        for (int word = 0; word < RECORD_W / 32; word++) order_ctx.matched[32*word+:32] = $urandom();
         order_ctx.handle     = HANDLE_W'($urandom());
         order_ctx.generation = GEN_W'($urandom());
       end
@@ -284,6 +309,11 @@ module tb_szp_decision;
       end
     end
     foreach (by_reason[reason]) $display("  reason %0d: %0d", reason, by_reason[reason]);
+    $display("%0d gate cancels sent to egress, %0d dropped", gate_sent, gate_dropped);
+    if (percent_gate != 0 && (gate_sent == 0 || gate_dropped == 0)) begin
+      $display("ERROR gate cancels not covered both ways");
+      errors++;
+    end
     if (by_reason.size() < 30 || (percent_reset != 0 && first_cycle_orders == 0)) begin
       $display("ERROR reasons or reset cases not covered");
       errors++;
@@ -327,6 +357,13 @@ module tb_szp_decision;
                  reason);
         errors++;
       end
+      if (gate_cancel.drop_valid !== (item.ord_valid && item.gate && !accept) ||
+          (gate_cancel.drop_valid && gate_cancel.drop_session !== item.session)) begin
+        $display("ERROR cycle %0d: gate cancel drop %b session %0d", cycle, gate_cancel.drop_valid,
+                 gate_cancel.drop_session);
+        errors++;
+      end
+      if (gate_cancel.drop_valid) gate_dropped++;
       if (item.ord_valid) begin
         by_history[history][accept]++;
         if (by_reason.exists(int'(reason))) by_reason[int'(reason)]++;
@@ -337,7 +374,29 @@ module tb_szp_decision;
     // Check the hand-off of the slot one stage later
     begin
       automatic int at = cycle - STAGE_HANDOFF;
-      automatic bit expect_valid = slots.exists(at) && slots[at].ord_valid;
+      automatic bit expect_valid = slots.exists(at) && slots[at].ord_valid && !slots[at].gate;
+      automatic bit expect_send = slots.exists(at) && slots[at].ord_valid && slots[at].gate &&
+          accepted[at];
+      if (gate_cancel.send_valid !== expect_send) begin
+        $display("ERROR cycle %0d: gate cancel send %b, model %b", cycle, gate_cancel.send_valid,
+                 expect_send);
+        errors++;
+      end else if (expect_send) begin
+        automatic order_rec_t rec = slots[at].matched;
+        rec.msg_type = TYPE_CANCEL;
+        rec.tif = '0;
+        rec.seq_num = '0;
+        rec.reason = '0;
+        rec.epoch = '0;
+        rec.reserved = '0;
+        rec.flags = 8'h01;
+        if (gate_cancel.send_session !== slots[at].session || gate_cancel.send_rec !== rec) begin
+          $display("ERROR cycle %0d: gate cancel session %0d rec %h, model %0d %h", cycle,
+                   gate_cancel.send_session, gate_cancel.send_rec, slots[at].session, rec);
+          errors++;
+        end
+        gate_sent++;
+      end
       if (handoff.valid !== expect_valid) begin
         $display("ERROR cycle %0d: hand-off valid %b, model %b", cycle, handoff.valid,
                  expect_valid);

@@ -79,8 +79,11 @@ module tb_szp_egress;
       return count;
     endfunction
 
-    function bit busy(int cycle);
-      if (presenting && beat < RECORD_BEATS - 1) return 1;
+    // The output is free for a gate cancel once the last beat is about to be loaded
+    function bit busy(int cycle, bit ready);
+      if (presenting && (beat < RECORD_BEATS - 2 || (beat == RECORD_BEATS - 2 && !ready))) begin
+        return 1;
+      end
       foreach (waiting[index]) begin
         if (waiting[index].cancel || waiting[index].due <= cycle) return 1;
       end
@@ -197,7 +200,7 @@ module tb_szp_egress;
 
   // Expected window, from the model's own reservations
   function automatic bit model_window();
-    if (model[ORD].busy(cycle)) return 0;
+    if (model[ORD].busy(cycle, m_tready[ORD])) return 0;
     foreach (reserved[launch]) begin
       if (launch > cycle && launch <= cycle + RECORD_BEATS + 1) return 0;
     end

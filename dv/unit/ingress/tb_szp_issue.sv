@@ -10,6 +10,7 @@ module tb_szp_issue;
   string test_name;
   int    percent_record;
   int    percent_readback;
+  int    percent_cancel;
   int    percent_reset;
   int    records_wanted;
   int    errors           [BENCHES];
@@ -17,6 +18,7 @@ module tb_szp_issue;
   int    shared_slots     [BENCHES];
   int    waited           [BENCHES];
   int    readbacks        [BENCHES];
+  int    cancels          [BENCHES];
   int    first_cycle      [BENCHES];
   bit    done             [BENCHES];
   int    failures;
@@ -34,12 +36,14 @@ module tb_szp_issue;
       .rst             (rst),
       .percent_record  (percent_record),
       .percent_readback(percent_readback),
+      .percent_cancel  (percent_cancel),
       .records_wanted  (records_wanted),
       .errors          (errors[0]),
       .records         (records[0]),
       .shared_slots    (shared_slots[0]),
       .waited          (waited[0]),
       .readbacks       (readbacks[0]),
+      .cancels         (cancels[0]),
       .first_cycle     (first_cycle[0]),
       .done            (done[0])
   );
@@ -51,12 +55,14 @@ module tb_szp_issue;
       .rst             (rst),
       .percent_record  (percent_record),
       .percent_readback(percent_readback),
+      .percent_cancel  (percent_cancel),
       .records_wanted  (records_wanted),
       .errors          (errors[1]),
       .records         (records[1]),
       .shared_slots    (shared_slots[1]),
       .waited          (waited[1]),
       .readbacks       (readbacks[1]),
+      .cancels         (cancels[1]),
       .first_cycle     (first_cycle[1]),
       .done            (done[1])
   );
@@ -68,12 +74,14 @@ module tb_szp_issue;
       .rst             (rst),
       .percent_record  (percent_record),
       .percent_readback(percent_readback),
+      .percent_cancel  (percent_cancel),
       .records_wanted  (records_wanted),
       .errors          (errors[2]),
       .records         (records[2]),
       .shared_slots    (shared_slots[2]),
       .waited          (waited[2]),
       .readbacks       (readbacks[2]),
+      .cancels         (cancels[2]),
       .first_cycle     (first_cycle[2]),
       .done            (done[2])
   );
@@ -82,6 +90,7 @@ module tb_szp_issue;
     if (!$value$plusargs("test=%s", test_name)) test_name = "issue_slots";
     percent_record = 40;
     percent_readback = 0;
+    percent_cancel = 0;
     percent_reset = 0;
     records_wanted = 20_000;
     case (test_name)
@@ -93,7 +102,13 @@ module tb_szp_issue;
       end
       "issue_reset": begin
         percent_readback = 30;
+        percent_cancel = 20;
         percent_reset = 1;
+      end
+      "issue_gate_cancel": begin
+        percent_readback = 30;
+        percent_cancel = 40;
+        percent_record = 60;
       end
       default: begin
         $display("ERROR unknown test %s", test_name);
@@ -124,6 +139,7 @@ module tb_szp_issue;
     for (int bench = 0; bench < BENCHES; bench++) begin
       $display("bench %0d: %0d records, %0d waited for their slot, %0d shared slots, %0d readbacks",
                bench, records[bench], waited[bench], shared_slots[bench], readbacks[bench]);
+      $display("bench %0d: %0d gate cancels placed in free slots", bench, cancels[bench]);
       $display("bench %0d: %0d records or readbacks in the first cycle after reset", bench,
                first_cycle[bench]);
       failures += errors[bench];
@@ -133,6 +149,7 @@ module tb_szp_issue;
       end
       if (shared_slots[bench] == 0 || (bench != 0 && waited[bench] == 0) ||
           (percent_readback != 0 && readbacks[bench] == 0) ||
+          (percent_cancel != 0 && cancels[bench] == 0) ||
           (percent_reset != 0 && first_cycle[bench] == 0)) begin
         $display("ERROR bench %0d did not reach its cases", bench);
         failures++;

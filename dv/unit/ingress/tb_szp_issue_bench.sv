@@ -9,12 +9,14 @@ module tb_szp_issue_bench
     input  logic rst,
     input  int   percent_record,
     input  int   percent_readback,
+    input  int   percent_cancel,
     input  int   records_wanted,
     output int   errors,
     output int   records,
     output int   shared_slots,
     output int   waited,
     output int   readbacks,
+    output int   cancels,
     output int   first_cycle,
     output bit   done
 );
@@ -38,6 +40,7 @@ module tb_szp_issue_bench
   szp_rec_if exe_rec[NUM_SESSIONS] (.clk(clk));
   szp_readback_if readback (.clk(clk));
   szp_slot_if slot (.clk(clk));
+  szp_gate_cancel_if #(.NUM_SESSIONS(NUM_SESSIONS)) gate_cancel (.clk(clk));
 
   for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_drive
     assign ord_rec[session].valid  = in_valid[0][session];
@@ -59,8 +62,9 @@ module tb_szp_issue_bench
       .rst     (rst),
       .ord_rec (ord_rec),
       .exe_rec (exe_rec),
-      .readback(readback),
-      .slot    (slot)
+      .readback   (readback),
+      .gate_cancel(gate_cancel),
+      .slot       (slot)
   );
 
   item_t expected[LANES][int];
@@ -82,6 +86,8 @@ module tb_szp_issue_bench
     shared_slots = 0;
     waited = 0;
     readbacks = 0;
+    cancels = 0;
+    gate_cancel.offer_valid = '0;
     done = 0;
     cycle = 0;
     taken = 0;
@@ -126,6 +132,17 @@ module tb_szp_issue_bench
       end
       taken = 0;
 
+      // Offer gate cancels, each held until the issue takes it
+      for (int session = 0; session < NUM_SESSIONS; session++) begin
+        if (rst) gate_cancel.offer_valid[session] = 1'b0;
+        if (!gate_cancel.offer_valid[session] && !rst && chance(percent_cancel) != 0) begin
+          gate_cancel.offer_valid[session] = 1'b1;
+          gate_cancel.offer_handle[session] = HANDLE_W'($urandom());
+          gate_cancel.offer_generation[session] = GEN_W'($urandom());
+          gate_cancel.offer_account[session] = ACCOUNT_FIELD_W'($urandom());
+        end
+      end
+
       #1;
       if (rst) begin
         expected[0].delete();
@@ -162,22 +179,31 @@ module tb_szp_issue_bench
       begin
         automatic bit ord_expected = expected[0].exists(cycle);
         automatic bit exe_expected = expected[1].exists(cycle);
-        automatic bit rb_expected = readback.req_valid && !ord_expected;
+        automatic int slot_session = cycle % NUM_SESSIONS;
+        automatic bit cancel_expected = !ord_expected && gate_cancel.offer_valid[slot_session];
+        automatic bit rb_expected = readback.req_valid && !ord_expected && !cancel_expected;
+        automatic logic [NUM_SESSIONS-1:0] take_expected = '0;
+        if (cancel_expected) take_expected[slot_session] = 1'b1;
         if (slot.session != SESSION_W'(cycle % NUM_SESSIONS)) begin
           $display("ERROR N=%0d cycle %0d: slot session %0d", NUM_SESSIONS, cycle, slot.session);
           errors++;
         end
-        if (slot.ord_valid !== ord_expected || slot.exe_valid !== exe_expected ||
-            slot.rb_valid !== rb_expected || readback.req_ready !== rb_expected ||
-            slot.slot_valid !== (ord_expected || exe_expected || rb_expected)) begin
-          $display("ERROR N=%0d cycle %0d: lanes %b%b%b ready %b, model %b%b%b", NUM_SESSIONS,
-                   cycle, slot.ord_valid, slot.exe_valid, slot.rb_valid, readback.req_ready,
-                   ord_expected, exe_expected, rb_expected);
+        if (slot.ord_valid !== (ord_expected || cancel_expected) ||
+            slot.exe_valid !== exe_expected || slot.rb_valid !== rb_expected ||
+            readback.req_ready !== rb_expected || gate_cancel.take !== take_expected ||
+            slot.slot_valid !== (ord_expected || cancel_expected || exe_expected || rb_expected))
+        begin
+          $display("ERROR N=%0d cycle %0d: lanes %b%b%b ready %b take %b, model %b%b%b%b",
+                   NUM_SESSIONS, cycle, slot.ord_valid, slot.exe_valid, slot.rb_valid,
+                   readback.req_ready, gate_cancel.take, ord_expected, cancel_expected,
+                   exe_expected, rb_expected);
           errors++;
         end
         if (ord_expected) begin
           automatic item_t item = expected[0][cycle];
-          if (slot.ord !== order_rec_t'(item.rec) || slot.ord_reason !== item.reason ||
+          automatic order_rec_t rec = order_rec_t'(item.rec);
+          rec.flags = '0;
+          if (slot.ord !== rec || slot.ord_reason !== item.reason ||
               slot.ord_launch !== item.launch || slot.ord_epoch !== item.epoch) begin
             $display("ERROR N=%0d cycle %0d: order lane fields differ", NUM_SESSIONS, cycle);
             errors++;
@@ -192,6 +218,21 @@ module tb_szp_issue_bench
             errors++;
           end
           expected[1].delete(cycle);
+        end
+        if (cancel_expected) begin
+          automatic order_rec_t rec = '0;
+          rec.msg_type = TYPE_CANCEL;
+          rec.session = SESSION_FIELD_W'(slot_session);
+          rec.handle = gate_cancel.offer_handle[slot_session];
+          rec.generation = gate_cancel.offer_generation[slot_session];
+          rec.account = gate_cancel.offer_account[slot_session];
+          rec.flags[FLAG_GATE_CANCEL] = 1'b1;
+          if (slot.ord !== rec || slot.ord_reason !== REASON_NONE) begin
+            $display("ERROR N=%0d cycle %0d: gate cancel fields differ", NUM_SESSIONS, cycle);
+            errors++;
+          end
+          gate_cancel.offer_valid[slot_session] = 1'b0;
+          cancels++;
         end
         if (ord_expected && exe_expected) shared_slots++;
         if (rb_expected) begin

@@ -1,0 +1,883 @@
+// Kill unit testbench
+
+module tb_szp_kill
+  import szp_pkg::*;
+#(
+    parameter int NUM_HANDLES = 8192
+);
+
+  localparam int NUM_SESSIONS = 4;
+  localparam int NUM_ACCOUNTS = 256;
+  localparam int ACCOUNT_W = $clog2(NUM_ACCOUNTS);
+  localparam int STEP_HANDLES = (NUM_HANDLES >= 512) ? 512 : NUM_HANDLES;
+  localparam int ROWS = NUM_HANDLES / STEP_HANDLES;
+  localparam int CREDITS = 4;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+
+  typedef struct {
+    int session;
+    int account;
+    int generation;
+  } order_t;
+
+  typedef struct {
+    bit valid;
+    bit accept;
+    int session;
+    int account;
+    int handle;
+    int generation;
+  } pending_t;
+
+  typedef struct {
+    int session;
+    int handle;
+    int generation;
+    int account;
+    int due;
+    bit drop;
+  } flight_t;
+
+  logic clk;
+  logic rst;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  szp_slot_if slot (.clk(clk));
+  szp_ledger_if ledger (.clk(clk));
+  szp_order_ctx_if order_ctx (.clk(clk));
+  szp_verdict_if verdict (.clk(clk));
+  szp_gate_cancel_if #(.NUM_SESSIONS(NUM_SESSIONS)) gate_cancel (.clk(clk));
+
+  logic                           free_valid;
+  logic [HANDLE_W-1:0]            free_handle;
+  logic [NUM_SESSIONS-1:0]        link_up;
+  logic                           global_killed;
+  logic [NUM_SESSIONS-1:0]        session_killed;
+  logic                           account_command;
+  logic                           account_kill;
+  logic [ACCOUNT_W-1:0]           account;
+  logic [NUM_SESSIONS-1:0]        cancel_on_disconnect;
+  logic [NUM_SESSIONS-1:0]        disconnect;
+  logic                           busy;
+  logic                           done;
+  logic                           done_event;
+  logic [NUM_SESSIONS-1:0]        waiting;
+  logic                           account_waiting;
+  logic                           init_busy;
+  logic                           cancel_hold;
+
+  szp_kill #(
+      .NUM_SESSIONS(NUM_SESSIONS),
+      .NUM_ACCOUNTS(NUM_ACCOUNTS),
+      .NUM_HANDLES (NUM_HANDLES)
+  ) u_kill (
+      .clk                 (clk),
+      .rst                 (rst),
+      .slot                (slot),
+      .ledger              (ledger),
+      .order_ctx           (order_ctx),
+      .free_valid          (free_valid),
+      .free_handle         (free_handle),
+      .link_up             (link_up),
+      .global_killed       (global_killed),
+      .session_killed      (session_killed),
+      .account_command     (account_command),
+      .account_kill        (account_kill),
+      .account             (account),
+      .cancel_on_disconnect(cancel_on_disconnect),
+      .disconnect          (disconnect),
+      .busy                (busy),
+      .done                (done),
+      .done_event          (done_event),
+      .waiting             (waiting),
+      .account_waiting     (account_waiting),
+      .verdict             (verdict),
+      .gate_cancel         (gate_cancel),
+      .cancel_hold         (cancel_hold),
+      .init_busy           (init_busy)
+  );
+
+  string    test_name;
+  int       cycle;
+  int       errors;
+  int       seed;
+
+  // Model of live orders and of the records on their way to L
+  order_t   live          [int];
+  int       generation    [int];
+  int       free_handles  [$];
+  pending_t at_ledger     [int];
+  int       freeing       [int];
+
+  // Gate cancels seen and expected
+  flight_t  in_flight     [$];
+  int       offered       [NUM_SESSIONS][$];
+  int       expected      [NUM_SESSIONS][$];
+  int       cancels;
+  int       dropped;
+  int       done_events;
+  int       return_delay;
+  int       drop_percent;
+  int       hold_percent;
+
+  // Kill state history for the verdict model
+  bit       global_history [int];
+  int       session_history[int];
+  int       account_events [$][3];
+  int       verdicts_killed;
+  int       verdicts_passed;
+  int       verdict_due    [int][2];
+
+  function automatic int chance(int percent);
+    return ($urandom_range(99) < percent) ? 1 : 0;
+  endfunction
+
+  // Drive idle inputs
+  task automatic idle_inputs();
+    slot.slot_valid = 1'b0;
+    slot.ord_valid = 1'b0;
+    slot.exe_valid = 1'b0;
+    slot.rb_valid = 1'b0;
+    slot.ord = '0;
+    slot.session = '0;
+    slot.ord_launch = '0;
+    ledger.slot_valid = 1'b0;
+    ledger.ord_valid = 1'b0;
+    ledger.ord_accept = 1'b0;
+    ledger.session = '0;
+    ledger.exe_valid = 1'b0;
+    ledger.ord_reason = REASON_NONE;
+    order_ctx.handle = '0;
+    order_ctx.generation = '0;
+    free_valid = 1'b0;
+    free_handle = '0;
+    gate_cancel.take = '0;
+    gate_cancel.drop_valid = 1'b0;
+    gate_cancel.drop_session = '0;
+    gate_cancel.started = '0;
+  endtask
+
+  // One clock: drive at the negative edge, check after it settles
+  task automatic step();
+    @(posedge clk);
+    cancel_hold = chance(hold_percent) != 0;
+    #1;
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("ERROR watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  endtask
+
+  // Reset the design and the model
+  task automatic reset_all();
+    rst = 1'b1;
+    cancel_hold = 1'b0;
+    idle_inputs();
+    global_killed = 1'b0;
+    session_killed = '0;
+    account_command = 1'b0;
+    account_kill = 1'b0;
+    account = '0;
+    link_up = '0;
+    cancel_on_disconnect = '0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst = 1'b0;
+    cycle = 0;
+    live.delete();
+    at_ledger.delete();
+    freeing.delete();
+    in_flight.delete();
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      offered[s].delete();
+      expected[s].delete();
+    end
+    global_history.delete();
+    session_history.delete();
+    account_events.delete();
+    verdict_due.delete();
+  endtask
+
+  // Wait for the summary and account table to clear
+  task automatic wait_init();
+    int start;
+    start = cycle;
+    while (init_busy) begin
+      cycle_body();
+      step();
+    end
+    $display("cycle %0d: initialization took %0d cycles", cycle, cycle - start);
+  endtask
+
+  // Pick a free handle, clustered in a few summary rows when asked
+  function automatic int pick_handle(int low, int high);
+    int handle;
+    for (int attempt = 0; attempt < 1000; attempt++) begin
+      handle = $urandom_range(high, low);
+      if (!live.exists(handle) && !freeing.exists(handle)) begin
+        bit in_flight_handle = 0;
+        foreach (at_ledger[at]) if (at_ledger[at].handle == handle) in_flight_handle = 1;
+        if (!in_flight_handle) return handle;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Present a new order at its slot; it is accepted at L ten cycles later
+  task automatic new_order(int session, int account_number, int handle);
+    pending_t item;
+    slot.slot_valid = 1'b1;
+    slot.ord_valid = 1'b1;
+    slot.session = SESSION_W'(session);
+    slot.ord = '0;
+    slot.ord.msg_type = TYPE_NEW;
+    slot.ord.session = SESSION_FIELD_W'(session);
+    slot.ord.account = ACCOUNT_FIELD_W'(account_number);
+    slot.ord_launch = STAMP_W'(cycle - 1 + DECISION_LATENCY);
+    item.valid = 1;
+    item.accept = 1;
+    item.session = session;
+    item.account = account_number;
+    item.handle = handle;
+    if (!generation.exists(handle)) generation[handle] = 0;
+    else generation[handle] = (generation[handle] + 1) % 256;
+    item.generation = generation[handle];
+    at_ledger[cycle+STAGE_LEDGER] = item;
+  endtask
+
+  // Drive the L stage, frees and the gate-cancel returns of this cycle
+  task automatic cycle_body();
+    if (at_ledger.exists(cycle)) begin
+      automatic pending_t item = at_ledger[cycle];
+      ledger.slot_valid = 1'b1;
+      ledger.ord_valid = 1'b1;
+      ledger.ord_accept = item.accept;
+      ledger.session = SESSION_W'(item.session);
+      order_ctx.handle = HANDLE_W'(item.handle);
+      order_ctx.generation = GEN_W'(item.generation);
+      if (item.accept) begin
+        live[item.handle] = '{session: item.session, account: item.account,
+                              generation: item.generation};
+      end
+      at_ledger.delete(cycle);
+    end
+    if (freeing.exists(cycle)) begin
+      free_valid = 1'b1;
+      free_handle = HANDLE_W'(freeing[cycle]);
+      live.delete(freeing[cycle]);
+      freeing.delete(cycle);
+    end
+
+    // Return credits after a delay, as the egress or the decision would
+    for (int index = 0; index < in_flight.size(); index++) begin
+      if (in_flight[index].due == cycle) begin
+        if (in_flight[index].drop) begin
+          gate_cancel.drop_valid = 1'b1;
+          gate_cancel.drop_session = SESSION_W'(in_flight[index].session);
+          dropped++;
+        end else begin
+          gate_cancel.started[in_flight[index].session] = 1'b1;
+        end
+        in_flight.delete(index);
+        break;
+      end
+    end
+  endtask
+
+  // Take offered gate cancels like the slot issue does, one session a cycle
+  task automatic take_offers();
+    int session;
+    session = cycle % NUM_SESSIONS;
+    if (gate_cancel.offer_valid[session] && !slot.ord_valid) begin
+      automatic flight_t item;
+      automatic int outstanding = 0;
+      foreach (in_flight[index]) if (in_flight[index].session == session) outstanding++;
+      if (outstanding >= CREDITS) begin
+        $display("ERROR cycle %0d: session %0d offered with %0d gate cancels in flight", cycle,
+                 session, outstanding);
+        errors++;
+      end
+      item.session = session;
+      item.handle = int'(gate_cancel.offer_handle[session]);
+      item.generation = int'(gate_cancel.offer_generation[session]);
+      item.account = int'(gate_cancel.offer_account[session]);
+      item.due = cycle + STAGE_LEDGER + $urandom_range(return_delay, 1);
+      while (due_taken(item.due)) item.due++;
+      item.drop = chance(drop_percent) != 0;
+      gate_cancel.take[session] = 1'b1;
+      in_flight.push_back(item);
+      offered[session].push_back(item.handle);
+      cancels++;
+      if (!live.exists(item.handle) || live[item.handle].session != session ||
+          live[item.handle].generation != item.generation ||
+          live[item.handle].account != item.account) begin
+        $display("ERROR cycle %0d: gate cancel for handle %0d generation %0d account %0d names no such live order",
+                 cycle, item.handle, item.generation, item.account);
+        errors++;
+      end
+    end
+  endtask
+
+  function automatic bit due_taken(int due);
+    foreach (in_flight[index]) if (in_flight[index].due == due) return 1;
+    return 0;
+  endfunction
+
+  // Expected gate cancels of a target, in ascending handle order per session
+  task automatic expect_target(bit all, int sessions, int account_number);
+    int handles[$];
+    foreach (live[handle]) handles.push_back(handle);
+    handles.sort();
+    foreach (handles[index]) begin
+      automatic order_t order = live[handles[index]];
+      if (all || sessions[order.session] || (account_number >= 0 && order.account == account_number))
+      begin
+        expected[order.session].push_back(handles[index]);
+      end
+    end
+  endtask
+
+  // Compare what was offered with what was expected
+  task automatic compare_offers(string what);
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (offered[s].size() != expected[s].size()) begin
+        $display("ERROR %s: session %0d offered %0d gate cancels, model %0d", what, s,
+                 offered[s].size(), expected[s].size());
+        errors++;
+      end else begin
+        foreach (expected[s][index]) begin
+          if (offered[s][index] != expected[s][index]) begin
+            $display("ERROR %s: session %0d gate cancel %0d for handle %0d, model %0d", what, s,
+                     index, offered[s][index], expected[s][index]);
+            errors++;
+            break;
+          end
+        end
+      end
+      offered[s].delete();
+      expected[s].delete();
+    end
+  endtask
+
+  // Run cycles until the kill has finished, checking the status outputs. Background orders
+  // outside the target share the summary rows with the target's orders during the sweep.
+  task automatic drain(string what, int limit, int background_session = -1,
+                       int background_account = -1, int low = 0);
+    int start;
+    int background[$];
+    start = cycle;
+    while (busy || waiting != '0 || in_flight.size() != 0) begin
+      idle_inputs();
+      cycle_body();
+      take_offers();
+      if (background_account >= 0 && chance(40) != 0) begin
+        automatic int handle = pick_handle(low, low + 63);
+        if (handle >= 0) begin
+          new_order(background_session, background_account, handle);
+          background.push_back(handle);
+        end
+      end
+      if (background.size() != 0 && chance(30) != 0) begin
+        automatic int when = cycle + 1;
+        automatic int index = $urandom_range(background.size() - 1);
+        if (!freeing.exists(when) && live.exists(background[index])) begin
+          freeing[when] = background[index];
+          background.delete(index);
+        end
+      end
+      check_status();
+      step();
+      if (cycle - start > limit) begin
+        $display("ERROR %s: kill not finished after %0d cycles", what, limit);
+        errors++;
+        return;
+      end
+    end
+    idle_inputs();
+    if (done_event) done_events++;
+    step();
+    if (!done) begin
+      $display("ERROR %s: done not set after the kill finished", what);
+      errors++;
+    end
+    $display("cycle %0d: %s finished in %0d cycles", cycle, what, cycle - start);
+  endtask
+
+  // Waiting is set exactly while a session has gate cancels buffered or in flight
+  task automatic check_status();
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      automatic bit outstanding = 0;
+      foreach (in_flight[index]) if (in_flight[index].session == s) outstanding = 1;
+      if (outstanding && !waiting[s]) begin
+        $display("ERROR cycle %0d: session %0d has gate cancels in flight but is not waiting",
+                 cycle, s);
+        errors++;
+      end
+    end
+    if (done_event) done_events++;
+  endtask
+
+  // Write a kill in this cycle; the unit sees the register from the next one
+  task automatic kill_global();
+    global_killed = 1'b1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "kill_unit_summary";
+    errors = 0;
+    cancels = 0;
+    dropped = 0;
+    done_events = 0;
+    return_delay = 12;
+    drop_percent = 10;
+    hold_percent = (test_name == "kill_unit_summary") ? 20 : 0;
+    $display("Running %s with %0d handles", test_name, NUM_HANDLES);
+    reset_all();
+    wait_init();
+
+    case (test_name)
+      "kill_unit_summary": run_summary();
+      "kill_unit_sweep": run_sweep_timing();
+      "kill_unit_verdict": run_verdict();
+      "kill_unit_reset": run_reset();
+      "kill_unit_disconnect": run_disconnect();
+      "kill_unit_overlap": run_overlap();
+      default: begin
+        $display("ERROR unknown test %s", test_name);
+        $fatal(1);
+      end
+    endcase
+
+    $display("%0d gate cancels offered, %0d returned as dropped, %0d done events", cancels,
+             dropped, done_events);
+    if (errors != 0) begin
+      $display("ERROR %s failed with %0d errors", test_name, errors);
+      $fatal(1);
+    end
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  end
+
+  // Fill rows with orders allocated and freed around each other, then kill
+  task automatic run_summary();
+    for (int round = 0; round < 12; round++) begin
+      automatic int kind = round % 3;
+      automatic int target_session = $urandom_range(NUM_SESSIONS - 1);
+      automatic int target_account = $urandom_range(7);
+      automatic int low = $urandom_range(NUM_HANDLES / 64 - 1) * 64;
+      automatic int traffic = 3000;
+      $display("cycle %0d: round %0d, %0d live orders", cycle, round, live.size());
+
+      // Dense traffic in 64 handles, so that neighbours share summary rows
+      for (int step_index = 0; step_index < traffic; step_index++) begin
+        idle_inputs();
+        cycle_body();
+        if (chance(60) != 0) begin
+          automatic int handle = pick_handle(low, low + 63);
+          if (handle >= 0) new_order($urandom_range(NUM_SESSIONS - 1), $urandom_range(7), handle);
+        end
+        if (chance(50) != 0 && live.size() != 0) begin
+          automatic int handles[$];
+          automatic int when = cycle + $urandom_range(3);
+          foreach (live[handle]) handles.push_back(handle);
+          if (!freeing.exists(when)) begin
+            automatic int handle = handles[$urandom_range(handles.size() - 1)];
+            automatic bit queued = 0;
+            foreach (freeing[at]) if (freeing[at] == handle) queued = 1;
+            if (!queued) freeing[when] = handle;
+          end
+        end
+        step();
+      end
+
+      // Let every order reach L, then kill
+      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+        idle_inputs();
+        cycle_body();
+        step();
+      end
+      idle_inputs();
+      case (kind)
+        0: begin
+          expect_target(0, 1 << target_session, -1);
+          session_killed[target_session] = 1'b1;
+        end
+        1: begin
+          expect_target(0, 0, target_account);
+          account_command = 1'b1;
+          account_kill = 1'b1;
+          account = ACCOUNT_W'(target_account);
+        end
+        default: begin
+          expect_target(1, 0, -1);
+          global_killed = 1'b1;
+        end
+      endcase
+      step();
+      account_command = 1'b0;
+      if (kind == 0) begin
+        drain($sformatf("round %0d kill kind %0d", round, kind), 20_000,
+              (target_session + 1) % NUM_SESSIONS, 20, low);
+      end else if (kind == 1) begin
+        drain($sformatf("round %0d kill kind %0d", round, kind), 20_000,
+              $urandom_range(NUM_SESSIONS - 1), 8 + target_account, low);
+      end else begin
+        drain($sformatf("round %0d kill kind %0d", round, kind), 20_000);
+      end
+
+      // Let the background orders still on their way reach L
+      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+        idle_inputs();
+        cycle_body();
+        step();
+      end
+      compare_offers($sformatf("round %0d", round));
+
+      // Release the kill and let the cancelled orders go terminal
+      global_killed = 1'b0;
+      session_killed = '0;
+      account_command = 1'b1;
+      account_kill = 1'b0;
+      idle_inputs();
+      step();
+      account_command = 1'b0;
+    end
+    if (done_events != 12) begin
+      $display("ERROR %0d done events for 12 kills", done_events);
+      errors++;
+    end
+  endtask
+
+  // Place live orders on the highest handles and time the sweep
+  task automatic run_sweep_timing();
+    int start;
+    int first_read;
+    int sweep_cycles;
+    drop_percent = 0;
+    for (int index = 0; index < 40; index++) begin
+      idle_inputs();
+      cycle_body();
+      new_order(index % NUM_SESSIONS, 3, NUM_HANDLES - 1 - 7 * index);
+      step();
+    end
+    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+      idle_inputs();
+      cycle_body();
+      step();
+    end
+    expect_target(0, 0, 3);
+    idle_inputs();
+    account_command = 1'b1;
+    account_kill = 1'b1;
+    account = 3;
+    start = cycle;
+    step();
+    account_command = 1'b0;
+    first_read = -1;
+    sweep_cycles = 0;
+    while (busy || waiting != '0 || in_flight.size() != 0) begin
+      idle_inputs();
+      cycle_body();
+      take_offers();
+      if (u_kill.sweep_read && first_read < 0) first_read = cycle;
+      if (u_kill.sweep_running) sweep_cycles++;
+      step();
+      if (cycle - start > 20_000) break;
+    end
+    idle_inputs();
+    step();
+    $display("sweep: first row read %0d cycles after the command, %0d cycles reading %0d rows",
+             first_read - start, sweep_cycles, ROWS);
+    if (first_read - start != KILL_SWEEP_START - 1) begin
+      $display("ERROR sweep started %0d cycles after the command, expected %0d",
+               first_read - start, KILL_SWEEP_START - 1);
+      errors++;
+    end
+    // A block is held while any session still has matches of it to buffer, one a cycle
+    begin
+      automatic int extra = 0;
+      for (int block = 0; block < ROWS; block++) begin
+        automatic int most = 0;
+        for (int s = 0; s < NUM_SESSIONS; s++) begin
+          automatic int count = 0;
+          foreach (expected[s][index]) if (expected[s][index] / STEP_HANDLES == block) count++;
+          if (count > most) most = count;
+        end
+        if (most > 1) extra += most - 1;
+      end
+      $display("sweep: %0d cycles allowed for %0d rows and their matches", ROWS + extra + 1,
+               ROWS);
+      if (sweep_cycles > ROWS + extra + 1 || sweep_cycles < ROWS) begin
+        $display("ERROR sweep took %0d cycles for %0d rows", sweep_cycles, ROWS);
+        errors++;
+      end
+    end
+    compare_offers("high handles");
+  endtask
+
+  // Random kills and releases against records completing around them
+  task automatic run_verdict();
+    for (int step_index = 0; step_index < 20_000; step_index++) begin
+      automatic int completion;
+      idle_inputs();
+      cycle_body();
+      account_command = 1'b0;
+
+      // Change the kill registers now and then
+      if (chance(3) != 0) global_killed = chance(30) != 0;
+      if (chance(3) != 0) session_killed = NUM_SESSIONS'($urandom());
+      if (chance(4) != 0) begin
+        account_command = 1'b1;
+        account_kill = chance(50) != 0 && !account_waiting;
+        account = ACCOUNT_W'($urandom_range(3));
+        account_events.push_back('{cycle, int'(account), int'(account_kill)});
+      end
+      global_history[cycle] = global_killed;
+      session_history[cycle] = int'(session_killed);
+
+      // Present a record that completed one to four cycles ago
+      if (chance(70) != 0) begin
+        automatic int session = $urandom_range(NUM_SESSIONS - 1);
+        automatic int account_number = (chance(50) != 0) ? $urandom_range(3)
+            : $urandom_range(NUM_ACCOUNTS - 1);
+        automatic logic [TYPE_W-1:0] kinds[3] = '{TYPE_NEW, TYPE_CANCEL, TYPE_REPLACE};
+        completion = cycle - $urandom_range(4, 1);
+        slot.slot_valid = 1'b1;
+        slot.ord_valid = 1'b1;
+        slot.session = SESSION_W'(session);
+        slot.ord = '0;
+        slot.ord.msg_type = kinds[$urandom_range(2)];
+        slot.ord.account = ACCOUNT_FIELD_W'(account_number);
+        slot.ord.flags[FLAG_GATE_CANCEL] = chance(10) != 0;
+        slot.ord_launch = STAMP_W'(completion + DECISION_LATENCY);
+        verdict_due[cycle+STAGE_VERDICT] = '{completion, session * 1000 + account_number};
+        if (slot.ord.msg_type == TYPE_CANCEL || slot.ord.flags[FLAG_GATE_CANCEL]) begin
+          verdict_due[cycle+STAGE_VERDICT][1] = -1;
+        end
+      end
+
+      // Check the verdict of the record presented nine cycles ago
+      #0;
+      check_verdict();
+      step();
+    end
+    $display("verdicts: %0d killed, %0d passed", verdicts_killed, verdicts_passed);
+    if (verdicts_killed < 100 || verdicts_passed < 100) begin
+      $display("ERROR verdicts not covered both ways");
+      errors++;
+    end
+  endtask
+
+  task automatic check_verdict();
+    bit expect_killed;
+    if (!verdict_due.exists(cycle)) begin
+      if (verdict.reason !== {4{REASON_NONE}}) begin
+        $display("ERROR cycle %0d: kill verdict without a record", cycle);
+        errors++;
+      end
+      return;
+    end
+    expect_killed = 0;
+    if (verdict_due[cycle][1] >= 0) begin
+      automatic int completion = verdict_due[cycle][0];
+      automatic int session = verdict_due[cycle][1] / 1000;
+      automatic int account_number = verdict_due[cycle][1] % 1000;
+      automatic int seen = completion - (KILL_DELAY - 1);
+      if (global_history.exists(seen) && global_history[seen]) expect_killed = 1;
+      if (session_history.exists(seen) && session_history[seen][session]) expect_killed = 1;
+      begin
+        automatic bit account_killed = 0;
+        foreach (account_events[index]) begin
+          if (account_events[index][0] <= seen && account_events[index][1] == account_number) begin
+            account_killed = account_events[index][2] != 0;
+          end
+        end
+        if (account_killed) expect_killed = 1;
+      end
+    end
+    if (verdict.reason !== {4{expect_killed ? REASON_KILLED : REASON_NONE}}) begin
+      $display("ERROR cycle %0d: kill verdict %0d for the record completed at %0d, model %0d",
+               cycle, verdict.reason[0], verdict_due[cycle][0], expect_killed);
+      errors++;
+    end
+    if (expect_killed) verdicts_killed++;
+    else verdicts_passed++;
+    verdict_due.delete(cycle);
+  endtask
+
+  // Reset in mid-sweep, then use the unit in the first cycle after initialization
+  task automatic run_reset();
+    int handle;
+    drop_percent = 0;
+    for (int index = 0; index < 300; index++) begin
+      idle_inputs();
+      cycle_body();
+      new_order(index % NUM_SESSIONS, 5, index * 13 % NUM_HANDLES);
+      step();
+    end
+    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+      idle_inputs();
+      cycle_body();
+      step();
+    end
+    idle_inputs();
+    global_killed = 1'b1;
+    step();
+    while (cancels < 20) begin
+      idle_inputs();
+      cycle_body();
+      take_offers();
+      step();
+    end
+    $display("cycle %0d: reset with the sweep running (%0b) and %0d gate cancels taken", cycle,
+             u_kill.sweep_running, cancels);
+    reset_all();
+    wait_init();
+
+    // First cycle after initialization: accept an order and check that nothing is offered
+    handle = NUM_HANDLES / 2 + 17;
+    idle_inputs();
+    new_order(2, 9, handle);
+    if (gate_cancel.offer_valid != '0 || busy || waiting != '0 || done) begin
+      $display("ERROR after reset: offers %b busy %b waiting %b done %b", gate_cancel.offer_valid,
+               busy, waiting, done);
+      errors++;
+    end
+    step();
+    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+      idle_inputs();
+      cycle_body();
+      if (gate_cancel.offer_valid != '0) begin
+        $display("ERROR cycle %0d: gate cancel offered after reset", cycle);
+        errors++;
+      end
+      step();
+    end
+    expect_target(1, 0, -1);
+    idle_inputs();
+    global_killed = 1'b1;
+    step();
+    drain("kill after reset", 5000);
+    compare_offers("after reset");
+  endtask
+
+  // Falling links with cancel on disconnect on and off
+  task automatic run_disconnect();
+    link_up = '1;
+    cancel_on_disconnect = 4'b0101;
+    idle_inputs();
+    step();
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      idle_inputs();
+      link_up[s] = 1'b0;
+      #0;
+      if (disconnect !== (cancel_on_disconnect & (4'b1 << s))) begin
+        $display("ERROR session %0d: disconnect %b when its link fell", s, disconnect);
+        errors++;
+      end
+      step();
+      if (disconnect !== '0) begin
+        $display("ERROR session %0d: disconnect %b in the cycle after", s, disconnect);
+        errors++;
+      end
+      step();
+    end
+  endtask
+
+  // Kill an account, then kill another account and a session while its sweep runs. The
+  // second sweep follows the first, so each session's offers are the first kill's orders in
+  // handle order and then the second kill's, overlap included.
+  task automatic run_overlap();
+    bit first_over;
+    drop_percent = 0;
+
+    // Place orders of accounts 1 and 2 on every session
+    for (int index = 0; index < 400; index++) begin
+      automatic int handle = pick_handle(0, NUM_HANDLES - 1);
+      idle_inputs();
+      cycle_body();
+      if (handle >= 0) new_order(index % NUM_SESSIONS, (index % 3 == 0) ? 2 : 1, handle);
+      step();
+    end
+    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+      idle_inputs();
+      cycle_body();
+      step();
+    end
+    $display("cycle %0d: %0d live orders", cycle, live.size());
+
+    // Kill account 1
+    expect_target(0, 0, 1);
+    idle_inputs();
+    account_command = 1'b1;
+    account_kill = 1'b1;
+    account = ACCOUNT_W'(1);
+    step();
+    account_command = 1'b0;
+    while (cancels < 20) begin
+      idle_inputs();
+      cycle_body();
+      take_offers();
+      check_status();
+      step();
+    end
+    if (!u_kill.sweep_running || account_waiting) begin
+      $display("ERROR cycle %0d: sweep running %b, account waiting %b before the second kill",
+               cycle, u_kill.sweep_running, account_waiting);
+      errors++;
+    end
+
+    // Kill account 2 and the last session in one cycle
+    $display("cycle %0d: second kill after %0d gate cancels", cycle, cancels);
+    expect_target(0, 1 << (NUM_SESSIONS - 1), 2);
+    idle_inputs();
+    cycle_body();
+    take_offers();
+    check_status();
+    session_killed[NUM_SESSIONS-1] = 1'b1;
+    account_command = 1'b1;
+    account_kill = 1'b1;
+    account = ACCOUNT_W'(2);
+    step();
+    account_command = 1'b0;
+
+    // The account target waits until the first sweep ends
+    first_over = 0;
+    while (!first_over) begin
+      idle_inputs();
+      cycle_body();
+      take_offers();
+      check_status();
+      if (!u_kill.sweep_running) begin
+        first_over = 1;
+        $display("cycle %0d: first sweep over", cycle);
+      end else if (!account_waiting || !busy) begin
+        $display("ERROR cycle %0d: account waiting %b busy %b during the first sweep", cycle,
+                 account_waiting, busy);
+        errors++;
+      end
+      step();
+    end
+    drain("two kills", 40_000);
+    if (account_waiting) begin
+      $display("ERROR account still waiting after both sweeps");
+      errors++;
+    end
+    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+      idle_inputs();
+      cycle_body();
+      step();
+    end
+    compare_offers("two kills");
+    if (done_events != 1) begin
+      $display("ERROR %0d done events for two kills that overlapped", done_events);
+      errors++;
+    end
+  endtask
+
+endmodule

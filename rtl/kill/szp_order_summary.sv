@@ -1,0 +1,207 @@
+// Ownership summary
+
+module szp_order_summary
+  import szp_pkg::*;
+#(
+    parameter  int unsigned NUM_ACCOUNTS = 4096,
+    parameter  int unsigned NUM_HANDLES  = 65536,
+    localparam int unsigned ACCOUNT_W    = (NUM_ACCOUNTS > 1) ? $clog2(NUM_ACCOUNTS) : 1,
+    localparam int unsigned BANKS        = (NUM_HANDLES >= 512) ? 16 : 1,
+    localparam int unsigned ROW_HANDLES  = (NUM_HANDLES >= 512) ? 32 : NUM_HANDLES,
+    localparam int unsigned STEP_HANDLES = BANKS * ROW_HANDLES,
+    localparam int unsigned ROWS         = NUM_HANDLES / STEP_HANDLES,
+    localparam int unsigned ROW_W        = (ROWS > 1) ? $clog2(ROWS) : 1,
+    localparam int unsigned ENTRY_W      = 1 + SESSION_W + ACCOUNT_W + GEN_W
+) (
+    input  logic                                          clk,
+    input  logic                                          rst,
+    // Order lane at L
+    input  logic                                          accept_valid,
+    input  logic [ HANDLE_W-1:0]                          accept_handle,
+    input  logic [    GEN_W-1:0]                          accept_generation,
+    input  logic [SESSION_W-1:0]                          accept_session,
+    input  logic [ACCOUNT_W-1:0]                          accept_account,
+    // Execution lane at L
+    input  logic                                          free_valid,
+    input  logic [ HANDLE_W-1:0]                          free_handle,
+    // Sweep read, data one cycle later
+    input  logic                                          sweep_read,
+    input  logic [    ROW_W-1:0]                          sweep_row,
+    output logic [    BANKS-1:0][ROW_HANDLES*ENTRY_W-1:0] sweep_order,
+    output logic [    BANKS-1:0][        ROW_HANDLES-1:0] sweep_exec,
+    output logic                                          init_busy
+);
+
+  localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned COLUMN_W = (ROW_HANDLES > 1) ? $clog2(ROW_HANDLES) : 1;
+  localparam int unsigned ORDER_ROW_W = ROW_HANDLES * ENTRY_W;
+
+  typedef struct packed {
+    logic [SESSION_W-1:0] session;
+    logic [ACCOUNT_W-1:0] account;
+    logic [GEN_W-1:0] generation;
+  } attributes_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0] row;
+    logic [COLUMN_W-1:0] column;
+  } place_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0] row;
+  } write_t;
+
+  function automatic place_t place_of(input logic valid, input logic [HANDLE_W-1:0] handle);
+    place_t place;
+    place.valid = valid;
+    place.column = COLUMN_W'(handle & HANDLE_W'(ROW_HANDLES - 1));
+    place.bank = BANK_W'((handle >> $clog2(ROW_HANDLES)) & HANDLE_W'(BANKS - 1));
+    place.row = ROW_W'((handle >> $clog2(STEP_HANDLES)) & HANDLE_W'(ROWS - 1));
+    return place;
+  endfunction
+
+  // Initialization
+  logic                                           init_write;
+  logic        [      ROW_W-1:0]                  init_row;
+
+  // Order half read-modify-write
+  place_t                                         order_place;
+  place_t                                         order_op;
+  attributes_t                                    order_op_entry;
+  logic        [      BANKS-1:0][ORDER_ROW_W-1:0] order_read;
+  logic        [ORDER_ROW_W-1:0]                  order_old;
+  logic        [ORDER_ROW_W-1:0]                  order_new;
+  logic                                           order_toggle;
+  write_t                                         order_last;
+  logic        [ORDER_ROW_W-1:0]                  order_last_data;
+
+  // Execution half read-modify-write
+  place_t                                         exec_place;
+  place_t                                         exec_op;
+  logic        [      BANKS-1:0][ROW_HANDLES-1:0] exec_read;
+  logic        [ROW_HANDLES-1:0]                  exec_old;
+  logic        [ROW_HANDLES-1:0]                  exec_new;
+  write_t                                         exec_last;
+  logic        [ROW_HANDLES-1:0]                  exec_last_data;
+
+  // Clear every row of both halves after reset
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      init_write <= 1'b1;
+      init_row   <= '0;
+    end else if (init_write) begin
+      init_write <= init_row != ROW_W'(ROWS - 1);
+      init_row   <= init_row + 1'b1;
+    end
+  end
+
+  assign init_busy   = init_write;
+
+  // Locate the handles of both lanes
+  assign order_place = place_of(accept_valid, accept_handle);
+  assign exec_place  = place_of(free_valid, free_handle);
+
+  // Register each lane's operation while its row is read
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      order_op.valid   <= 1'b0;
+      exec_op.valid    <= 1'b0;
+      order_last.valid <= 1'b0;
+      exec_last.valid  <= 1'b0;
+    end else begin
+      order_op.valid   <= order_place.valid;
+      exec_op.valid    <= exec_place.valid;
+      order_last.valid <= order_op.valid;
+      exec_last.valid  <= exec_op.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    order_op.bank <= order_place.bank;
+    order_op.row <= order_place.row;
+    order_op.column <= order_place.column;
+    order_op_entry.session <= accept_session;
+    order_op_entry.account <= accept_account;
+    order_op_entry.generation <= accept_generation;
+    exec_op.bank <= exec_place.bank;
+    exec_op.row <= exec_place.row;
+    exec_op.column <= exec_place.column;
+    order_last.bank <= order_op.bank;
+    order_last.row <= order_op.row;
+    order_last_data <= order_new;
+    exec_last.bank <= exec_op.bank;
+    exec_last.row <= exec_op.row;
+    exec_last_data <= exec_new;
+  end
+
+  // Merge the row with the write of the cycle before, which the read could not see
+  always_comb begin
+    if (order_last.valid && order_last.bank == order_op.bank && order_last.row == order_op.row)
+    begin
+      order_old = order_last_data;
+    end else begin
+      order_old = order_read[order_op.bank];
+    end
+    order_toggle = order_old[order_op.column*ENTRY_W+ENTRY_W-1];
+    order_new = order_old;
+    order_new[order_op.column*ENTRY_W+:ENTRY_W] = {
+      !order_toggle, order_op_entry.session, order_op_entry.account, order_op_entry.generation
+    };
+  end
+
+  always_comb begin
+    if (exec_last.valid && exec_last.bank == exec_op.bank && exec_last.row == exec_op.row) begin
+      exec_old = exec_last_data;
+    end else begin
+      exec_old = exec_read[exec_op.bank];
+    end
+    exec_new = exec_old;
+    exec_new[exec_op.column] = !exec_old[exec_op.column];
+  end
+
+  // Banks, each half with a port for its lane and a port for the sweep
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic order_write;
+    logic exec_write;
+
+    assign order_write = init_write || (order_op.valid && order_op.bank == BANK_W'(bank));
+    assign exec_write  = init_write || (exec_op.valid && exec_op.bank == BANK_W'(bank));
+
+    szp_ram_2r1w #(
+        .DEPTH(ROWS),
+        .WIDTH(ORDER_ROW_W)
+    ) u_order (
+        .clk      (clk),
+        .rd_en_a  (order_place.valid && order_place.bank == BANK_W'(bank)),
+        .rd_addr_a(order_place.row),
+        .rd_data_a(order_read[bank]),
+        .rd_en_b  (sweep_read),
+        .rd_addr_b(sweep_row),
+        .rd_data_b(sweep_order[bank]),
+        .wr_en    (order_write),
+        .wr_addr  (init_write ? init_row : order_op.row),
+        .wr_data  (init_write ? '0 : order_new)
+    );
+
+    szp_ram_2r1w #(
+        .DEPTH(ROWS),
+        .WIDTH(ROW_HANDLES)
+    ) u_exec (
+        .clk      (clk),
+        .rd_en_a  (exec_place.valid && exec_place.bank == BANK_W'(bank)),
+        .rd_addr_a(exec_place.row),
+        .rd_data_a(exec_read[bank]),
+        .rd_en_b  (sweep_read),
+        .rd_addr_b(sweep_row),
+        .rd_data_b(sweep_exec[bank]),
+        .wr_en    (exec_write),
+        .wr_addr  (init_write ? init_row : exec_op.row),
+        .wr_data  (init_write ? '0 : exec_new)
+    );
+  end
+
+endmodule
