@@ -4,6 +4,7 @@ rtl/pkg/szp_pkg.sv
 rtl/exposure/szp_exposure_pkg.sv
 rtl/lookup/szp_lookup_pkg.sv
 rtl/order/szp_order_pkg.sv
+rtl/rate/szp_rate_pkg.sv
 // Interfaces
 rtl/if/szp_axil_if.sv
 rtl/if/szp_cmd_if.sv
@@ -19,6 +20,7 @@ rtl/if/szp_readback_if.sv
 rtl/if/szp_rec_if.sv
 rtl/if/szp_slot_if.sv
 rtl/if/szp_verdict_if.sv
+rtl/kill/szp_gate_cancel_if.sv
 // Common blocks
 rtl/common/szp_ram_1rw.sv
 rtl/common/szp_ram_1r1w.sv
@@ -30,6 +32,7 @@ rtl/ingress/szp_issue.sv
 rtl/egress/szp_decision.sv
 rtl/egress/szp_egress_queue.sv
 rtl/egress/szp_egress.sv
+rtl/egress/szp_egress_cancel.sv
 rtl/lookup/szp_cuckoo_core.sv
 rtl/lookup/szp_lookup_freelist.sv
 rtl/lookup/szp_lookup_instr.sv
@@ -53,6 +56,9 @@ rtl/exposure/szp_exposure_order_math.sv
 rtl/exposure/szp_exposure_ledger.sv
 rtl/exposure/szp_exposure_readback.sv
 rtl/exposure/szp_exposure.sv
+rtl/rate/szp_rate_session.sv
+rtl/rate/szp_rate_account.sv
+rtl/rate/szp_rate.sv
 rtl/config/szp_config_epoch_counter.sv
 rtl/config/szp_config_epoch.sv
 rtl/config/szp_config_version_select.sv
@@ -60,4 +66,11 @@ rtl/config/szp_config_limit_table.sv
 rtl/config/szp_config_tick_check.sv
 rtl/config/szp_config_stage.sv
 rtl/config/szp_config.sv
+rtl/audit/szp_audit_counters.sv
+rtl/audit/szp_audit_fifo.sv
+rtl/audit/szp_audit.sv
+rtl/kill/szp_kill_verdict.sv
+rtl/kill/szp_order_summary.sv
+rtl/kill/szp_kill_sweep.sv
+rtl/kill/szp_kill.sv
 rtl/top/szp_gate.sv

@@ -12,7 +12,9 @@ rtl/sva/szp_egress_chk.sv
 rtl/sva/szp_egress_queue_chk.sv
 rtl/sva/szp_exposure_chk.sv
 rtl/sva/szp_static_chk.sv
+rtl/sva/szp_rate_chk.sv
 rtl/sva/szp_config_chk.sv
+rtl/sva/szp_audit_chk.sv
 rtl/sva/szp_order_table_chk.sv
 rtl/sva/szp_exec_chk.sv
 rtl/sva/szp_cuckoo_core_chk.sv
@@ -20,3 +22,4 @@ rtl/sva/szp_lookup_freelist_chk.sv
 rtl/sva/szp_lookup_coid_chk.sv
 rtl/sva/szp_lookup_ai_chk.sv
 rtl/sva/szp_lookup_chk.sv
+rtl/sva/szp_kill_chk.sv

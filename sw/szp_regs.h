@@ -18,6 +18,7 @@
 #define SZP_STATUS_BUSY         (1u << 0)
 #define SZP_STATUS_RECORD_SEEN  (1u << 1)
 #define SZP_IRQ_ANOMALY         (1u << 0)
+#define SZP_IRQ_KILL_DONE       (1u << 1)
 
 #define SZP_BUILD_SESSIONS(v)         ((v) & 0xFFu)
 #define SZP_BUILD_LOG2_ACCOUNTS(v)    (((v) >> 8) & 0xFFu)
@@ -73,8 +74,22 @@
 #define SZP_INSTR_NEEDS_REF_BIT     408u
 #define SZP_INSTR_TICK_ODD_LSB      448u
 
+/* Session limits entry bit positions, 16-bit rate settings */
+#define SZP_SESSION_MSG_REFILL_LSB    0u
+#define SZP_SESSION_MSG_BURST_LSB     16u
+#define SZP_SESSION_ORDER_REFILL_LSB  32u
+#define SZP_SESSION_ORDER_BURST_LSB   48u
+
 /* Global limits entry bit positions */
-#define SZP_GLOBAL_MAX_REF_AGE_LSB  0u
+#define SZP_GLOBAL_MAX_REF_AGE_LSB          0u
+#define SZP_GLOBAL_ACCOUNT_MSG_REFILL_LSB   32u
+#define SZP_GLOBAL_ACCOUNT_MSG_BURST_LSB    48u
+#define SZP_GLOBAL_ACCOUNT_ORDER_REFILL_LSB 64u
+#define SZP_GLOBAL_ACCOUNT_ORDER_BURST_LSB  80u
+
+/* Rate buckets: refill is in 1/65,536 token per 256-cycle tick */
+#define SZP_RATE_TOKEN        65536u
+#define SZP_RATE_TICK_CYCLES  256u
 
 /* Instrument commands */
 #define SZP_REG_INSTR_ID        0x0200u
@@ -94,12 +109,18 @@
 #define SZP_INSTR_NOT_FOUND     3u
 #define SZP_INSTR_BAD_INDEX     4u
 
-/* Kill registers, stored only in this release */
+/* Kill registers */
 #define SZP_REG_KILL_GLOBAL     0x0300u
 #define SZP_REG_KILL_SESSION    0x0304u
 #define SZP_REG_KILL_ACCOUNT    0x0308u
 #define SZP_REG_KILL_CMD        0x030Cu
 #define SZP_REG_KILL_STATUS     0x0310u
+#define SZP_KILL_CMD_KILL       1u
+#define SZP_KILL_CMD_RELEASE    2u
+#define SZP_KILL_STATUS_BUSY    (1u << 0)
+#define SZP_KILL_STATUS_DONE    (1u << 1)
+#define SZP_KILL_STATUS_WAITING(s) (1u << (8 + (s)))
+#define SZP_KILL_SWEEP_START    23u
 
 /* Session registers */
 #define SZP_REG_SESSION(s)             (0x0400u + 0x10u * (uint32_t)(s))
@@ -120,13 +141,59 @@
 #define SZP_READ_ACCOUNT_LEDGER   0u
 #define SZP_READ_POSITION_LEDGER  1u
 #define SZP_READ_ORDER_STATE      2u
+#define SZP_READ_COUNTERS         3u
 #define SZP_READ_CMD_START        1u
+#define SZP_READ_CMD_CLEAR        2u
 #define SZP_READ_BUSY             (1u << 0)
 #define SZP_READ_HIT              (1u << 1)
 
 /* Counters */
 #define SZP_REG_ANOMALY_COUNT   0x0600u
 #define SZP_REG_REF_DROP_COUNT  0x0604u
+
+/* Per-account counters, READ_DATA word numbers */
+#define SZP_COUNT_DECIDED          0u
+#define SZP_COUNT_ACCEPTED         1u
+#define SZP_COUNT_REJECT_FRAMING   2u
+#define SZP_COUNT_REJECT_ACCOUNT   3u
+#define SZP_COUNT_REJECT_RATE      4u
+#define SZP_COUNT_REJECT_KILLED    5u
+#define SZP_COUNT_REJECT_ORDER     6u
+#define SZP_COUNT_REJECT_STATIC    7u
+#define SZP_COUNT_REJECT_EXPOSURE  8u
+#define SZP_COUNT_REJECT_CAPACITY  9u
+#define SZP_COUNT_REPORTS          10u
+#define SZP_COUNT_FILLS            11u
+#define SZP_COUNT_FLAGGED          12u
+
+/* Audit record kinds and field positions (bit offsets in the 512-bit record) */
+#define SZP_AUDIT_ACCEPT           1u
+#define SZP_AUDIT_REJECT           2u
+#define SZP_AUDIT_GATE_CANCEL      3u
+#define SZP_AUDIT_EXEC_FLAGGED     4u
+#define SZP_AUDIT_COMMIT           5u
+#define SZP_AUDIT_TIMESTAMP_LSB    0u
+#define SZP_AUDIT_EPOCH_LSB        64u
+#define SZP_AUDIT_SEQUENCE_LSB     96u
+#define SZP_AUDIT_SLOT_LSB         128u
+#define SZP_AUDIT_KIND_LSB         160u
+#define SZP_AUDIT_SESSION_LSB      168u
+#define SZP_AUDIT_REASON_LSB       176u
+#define SZP_AUDIT_SEQ_NUM_LSB      192u
+#define SZP_AUDIT_HANDLE_LSB       224u
+#define SZP_AUDIT_GENERATION_LSB   240u
+#define SZP_AUDIT_MSG_TYPE_LSB     248u
+#define SZP_AUDIT_COID_LSB         256u
+#define SZP_AUDIT_ACCOUNT_LSB      320u
+#define SZP_AUDIT_SIDE_LSB         336u
+#define SZP_AUDIT_TIF_LSB          344u
+#define SZP_AUDIT_FLAGS_LSB        352u
+#define SZP_AUDIT_ANOMALY_LSB      360u
+#define SZP_AUDIT_INSTRUMENT_LSB   368u
+#define SZP_AUDIT_PRICE_LSB        400u
+#define SZP_AUDIT_QUANTITY_LSB     464u
+#define SZP_AUDIT_FIFO_RECORDS     128u
+#define SZP_AUDIT_HIGH_WATER       80u
 
 /* Reject reasons, lower code wins */
 enum szp_reason {

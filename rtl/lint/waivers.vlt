@@ -10,19 +10,11 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/szp_pkg.sv"
 // interfaces without a checker leave it unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv" -match "*'clk'*"
 
-// Fields kept for the audit and kill units, which are not in this release
+// The ledger broadcast and the slot carry fields that every unit may sample;
+// no unit of either build needs these three
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_ledger_if.sv" -match "*'slot_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_ledger_if.sv" -match "*'session'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_ledger_if.sv" -match "*'exe_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_exec_delta_if.sv" -match "*'anomaly'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_slot_if.sv" -match "*'exe_launch'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/szp_gate.sv" -match "*'link_up'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/szp_gate.sv" -match "*'m_aud_tready'*"
-
-// The lookup deletes a COID through its location table, found by handle, so
-// the key fields of the delete request are not read
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_hash_update_if.sv" -match "*'coid_delete_session'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_hash_update_if.sv" -match "*'coid_delete_coid'*"
 
 // The reference framer stamps an epoch that reference prices do not use, and
 // limit indices are 16 bits wide while the largest table needs 15
@@ -32,7 +24,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_limit_read_if.sv" -match "*'rd_in
 // Command codes are defined in the interface for both of its sides
 lint_off -rule UNUSEDPARAM -file "*rtl/if/*.sv"
 
-// Outputs the top leaves open: the gate-cancel handshake of the egress (no
-// kill unit in this release), the reference stream's sequence number (it has
+
+// Outputs the top leaves open: the egress window flag (the gate-cancel queue
+// keeps its own window state), the reference stream's sequence number (it has
 // none) and the configuration unit's own sweep flag (its busy output covers it)
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/szp_gate.sv"

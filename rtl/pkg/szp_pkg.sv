@@ -63,6 +63,7 @@ package szp_pkg;
   localparam int unsigned DECISION_LATENCY = 20;
   localparam int unsigned COMMIT_DELAY = 8;
   localparam int unsigned KILL_DELAY = 8;
+  localparam int unsigned KILL_SWEEP_START = 23;
   localparam int unsigned STAGING_HOLD = 32;
 
   // Order record types
@@ -208,25 +209,26 @@ package szp_pkg;
   localparam logic [7:0] AUDIT_EXEC_FLAGGED = 8'd4;
   localparam logic [7:0] AUDIT_COMMIT = 8'd5;
 
-  // Audit record, 512 bits
+  // Audit record, 512 bits, timestamp in the low bits
   typedef struct packed {
-    logic [47:0] reserved6;
+    logic [15:0] reserved;
     logic [QTY_W-1:0] quantity;
-    logic [SEQ_W-1:0] seq_num;
     logic [PRICE_W-1:0] price;
-    logic [COID_W-1:0] coid;
     logic [INSTRUMENT_ID_W-1:0] instrument;
-    logic [7:0] reserved3;
     logic [ANOMALY_W-1:0] anomaly;
     logic [FLAGS_W-1:0] flags;
+    logic [TIF_W-1:0] tif;
+    logic [SIDE_W-1:0] side;
+    logic [ACCOUNT_FIELD_W-1:0] account;
+    logic [COID_W-1:0] coid;
     logic [TYPE_W-1:0] msg_type;
     logic [GEN_W-1:0] generation;
-    logic [7:0] reserved2;
     logic [HANDLE_W-1:0] handle;
-    logic [ACCOUNT_FIELD_W-1:0] account;
+    logic [SEQ_W-1:0] seq_num;
     logic [REASON_W-1:0] reason;
     logic [7:0] session;
     logic [7:0] kind;
+    logic [31:0] slot;
     logic [31:0] audit_sequence;
     logic [EPOCH_FIELD_W-1:0] epoch;
     logic [TIMESTAMP_W-1:0] timestamp;
@@ -280,6 +282,10 @@ package szp_pkg;
     logic [15:0] account_message_refill;
     logic [31:0] max_reference_age;
   } global_limits_t;
+
+  // Rate bucket arithmetic: levels in 1/65,536 token, refill per 256-cycle tick
+  localparam int unsigned RATE_FRACTION_W = 16;
+  localparam int unsigned RATE_TICK_SHIFT = 8;
 
   localparam int unsigned LIMIT_ENTRY_W = 512;
   localparam int unsigned TABLE_SEL_W = 2;

@@ -78,6 +78,7 @@ module szp_gate #(
   logic exposure_busy;
   logic order_busy;
   logic units_busy;
+  logic rate_busy;
   logic [EPOCH_W-1:0] epoch;
   logic [NUM_SESSIONS-1:0] stall_hold;
   logic [NUM_SESSIONS-1:0][SEQ_W-1:0] order_sequence;
@@ -85,11 +86,30 @@ module szp_gate #(
   logic [NUM_SESSIONS-1:0] order_framed;
   logic reference_hold;
   logic [NUM_SESSIONS-1:0] kill_hold;
+  logic kill_init_busy;
+  logic kill_global_state;
+  logic [NUM_SESSIONS-1:0] kill_session_state;
+  logic kill_account_command;
+  logic kill_account_kill;
+  logic [$clog2(NUM_ACCOUNTS)-1:0] kill_account_index;
+  logic [NUM_SESSIONS-1:0] cancel_on_disconnect;
+  logic [NUM_SESSIONS-1:0][15:0] cancel_gap;
+  logic [NUM_SESSIONS-1:0] kill_disconnect;
+  logic kill_busy;
+  logic kill_done;
+  logic kill_done_event;
+  logic [NUM_SESSIONS-1:0] kill_waiting;
+  logic kill_account_waiting;
   logic audit_hold;
+  logic audit_busy;
+  logic commit_pulse;
+  logic commit_hold;
+  logic [EPOCH_FIELD_W-1:0] committed_epoch;
   logic [31:0] reference_dropped;
   logic [ANOMALY_W-1:0] anomaly;
 
-  assign units_busy = lookup_busy | static_busy | exposure_busy | order_busy;
+  assign units_busy = lookup_busy | static_busy | exposure_busy | order_busy | audit_busy
+      | kill_init_busy | rate_busy;
 
   // Note the first record, which locks the epoch preset registers
   logic record_done;
@@ -107,6 +127,8 @@ module szp_gate #(
   szp_limit_read_if #(.INDEX_W(16)) instrument_limits (.clk(clk));
   szp_limit_read_if #(.INDEX_W(16)) session_limits (.clk(clk));
   szp_limit_read_if #(.INDEX_W(16)) global_limits (.clk(clk));
+  szp_limit_read_if #(.INDEX_W(16)) static_global_limits (.clk(clk));
+  szp_limit_read_if #(.INDEX_W(16)) rate_global_limits (.clk(clk));
   szp_verdict_if static_verdict (.clk(clk));
   szp_verdict_if order_verdict (.clk(clk));
   szp_verdict_if exposure_verdict (.clk(clk));
@@ -122,7 +144,10 @@ module szp_gate #(
   szp_readback_if readback (.clk(clk));
   szp_readback_if exposure_readback (.clk(clk));
   szp_readback_if order_readback (.clk(clk));
+  szp_readback_if counter_readback (.clk(clk));
+  szp_handoff_if gate_cancel (.clk(clk));
   szp_axil_if axil (.clk(clk));
+  szp_gate_cancel_if #(.NUM_SESSIONS(NUM_SESSIONS)) cancel_path (.clk(clk));
 
   // Connect the configuration slave
   assign axil.awvalid = s_axil_awvalid;
@@ -144,9 +169,19 @@ module szp_gate #(
   assign s_axil_rresp = axil.rresp;
 
   // Merge readback responses; only the owner of the requested table answers
-  assign readback.resp_valid = exposure_readback.resp_valid | order_readback.resp_valid;
-  assign readback.resp_hit = exposure_readback.resp_hit | order_readback.resp_hit;
-  assign readback.resp_data = exposure_readback.resp_data | order_readback.resp_data;
+  assign readback.resp_valid = exposure_readback.resp_valid | order_readback.resp_valid
+      | counter_readback.resp_valid;
+  assign readback.resp_hit = exposure_readback.resp_valid & exposure_readback.resp_hit
+      | order_readback.resp_valid & order_readback.resp_hit
+      | counter_readback.resp_valid & counter_readback.resp_hit;
+  assign readback.resp_data = (exposure_readback.resp_valid ? exposure_readback.resp_data : '0)
+      | (order_readback.resp_valid ? order_readback.resp_data : '0)
+      | (counter_readback.resp_valid ? counter_readback.resp_data : '0);
+  assign counter_readback.req_ready = 1'b0;
+  assign counter_readback.req_valid = 1'b0;
+  assign counter_readback.req_table = '0;
+  assign counter_readback.req_index = '0;
+  assign counter_readback.req_key = '0;
   assign exposure_readback.req_ready = 1'b0;
   assign order_readback.req_ready = 1'b0;
   assign exposure_readback.req_valid = 1'b0;
@@ -158,16 +193,31 @@ module szp_gate #(
   assign order_readback.req_index = '0;
   assign order_readback.req_key = '0;
 
-  // Rate buckets and kill targets pass every record until their units exist
-  assign rate_verdict.reason = '{default: REASON_NONE};
-  assign kill_verdict.reason = '{default: REASON_NONE};
-  assign kill_hold = '0;
-  assign audit_hold = 1'b0;
+  // Hold a session's orders while it has gate cancels waiting
+  assign kill_hold = kill_waiting;
 
-  // Session limits have no reader until the rate buckets exist
-  assign session_limits.rd_en = 1'b0;
-  assign session_limits.rd_index = '0;
-  assign session_limits.rd_epoch = '0;
+  // Share the global limits read between static checks and rate buckets
+  assign global_limits.rd_en = static_global_limits.rd_en | rate_global_limits.rd_en;
+  assign global_limits.rd_index = '0;
+  assign global_limits.rd_epoch = rate_global_limits.rd_en ? rate_global_limits.rd_epoch
+      : static_global_limits.rd_epoch;
+  assign static_global_limits.rd_data = global_limits.rd_data;
+  assign rate_global_limits.rd_data = global_limits.rd_data;
+
+  // Rate buckets
+  szp_rate #(
+      .NUM_SESSIONS(NUM_SESSIONS),
+      .NUM_ACCOUNTS(NUM_ACCOUNTS)
+  ) u_rate (
+      .clk(clk),
+      .rst(rst),
+      .slot(slot),
+      .ledger(ledger),
+      .session_limits(session_limits),
+      .global_limits(rate_global_limits),
+      .verdict(rate_verdict),
+      .init_busy(rate_busy)
+  );
 
   // Framers, one per stream
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
@@ -207,6 +257,24 @@ module szp_gate #(
 
     assign order_framed[s] = ord_rec[s].valid;
 
+    logic cancel_valid;
+    order_rec_t cancel_rec;
+    logic cancel_ready;
+    logic cancel_started;
+
+    szp_egress_cancel #(
+        .SESSION(s)
+    ) u_egress_cancel (
+        .clk(clk),
+        .rst(rst),
+        .gate_cancel(cancel_path),
+        .gap(cancel_gap[s]),
+        .cancel_valid(cancel_valid),
+        .cancel_rec(cancel_rec),
+        .cancel_ready(cancel_ready),
+        .cancel_started(cancel_started)
+    );
+
     szp_egress #(
         .SESSION(s)
     ) u_egress (
@@ -214,10 +282,11 @@ module szp_gate #(
         .rst(rst),
         .handoff(handoff),
         .ord_framed(order_framed[s]),
-        .cancel_valid(1'b0),
-        .cancel_rec('0),
-        .cancel_ready(),
+        .cancel_valid(cancel_valid),
+        .cancel_rec(cancel_rec),
+        .cancel_ready(cancel_ready),
         .window_free(),
+        .cancel_started(cancel_started),
         .stall_hold(stall_hold[s]),
         .m_ord_tvalid(m_ord_tvalid[s]),
         .m_ord_tready(m_ord_tready[s]),
@@ -258,6 +327,7 @@ module szp_gate #(
       .ord_rec(ord_rec),
       .exe_rec(exe_rec),
       .readback(readback),
+      .gate_cancel(cancel_path),
       .slot(slot)
   );
 
@@ -287,7 +357,7 @@ module szp_gate #(
       .slot(slot),
       .lookup(lookup),
       .instrument_limits(instrument_limits),
-      .global_limits(global_limits),
+      .global_limits(static_global_limits),
       .reference(ref_rec),
       .ptp_time(ptp_time),
       .verdict(static_verdict),
@@ -298,7 +368,6 @@ module szp_gate #(
 
   // Order state
   szp_order_table #(
-      .NUM_SESSIONS(NUM_SESSIONS),
       .NUM_HANDLES(NUM_HANDLES)
   ) u_order_table (
       .clk(clk),
@@ -360,7 +429,40 @@ module szp_gate #(
       .kill_verdict(kill_verdict),
       .order_ctx(order_ctx),
       .ledger(ledger),
-      .handoff(handoff)
+      .handoff(handoff),
+      .gate_cancel(cancel_path)
+  );
+
+  // Kill switch and mass cancel
+  szp_kill #(
+      .NUM_SESSIONS(NUM_SESSIONS),
+      .NUM_ACCOUNTS(NUM_ACCOUNTS),
+      .NUM_HANDLES (NUM_HANDLES)
+  ) u_kill (
+      .clk(clk),
+      .rst(rst),
+      .slot(slot),
+      .ledger(ledger),
+      .order_ctx(order_ctx),
+      .free_valid(order_exec.free_valid),
+      .free_handle(order_exec.free_handle),
+      .link_up(link_up),
+      .global_killed(kill_global_state),
+      .session_killed(kill_session_state),
+      .account_command(kill_account_command),
+      .account_kill(kill_account_kill),
+      .account(kill_account_index),
+      .cancel_on_disconnect(cancel_on_disconnect),
+      .disconnect(kill_disconnect),
+      .busy(kill_busy),
+      .done(kill_done),
+      .done_event(kill_done_event),
+      .waiting(kill_waiting),
+      .account_waiting(kill_account_waiting),
+      .verdict(kill_verdict),
+      .gate_cancel(cancel_path),
+      .cancel_hold(audit_hold),
+      .init_busy(kill_init_busy)
   );
 
   // Registers, limit tables and epochs
@@ -379,22 +481,64 @@ module szp_gate #(
       .global_limits(global_limits),
       .record_done(record_done),
       .epoch(epoch),
+      .commit(commit_pulse),
+      .committed_epoch(committed_epoch),
+      .commit_hold(commit_hold),
       .instrument_command(instrument_command),
       .readback(readback),
       .anomaly(anomaly),
       .reference_dropped(reference_dropped),
       .order_sequence(order_sequence),
       .execution_sequence(execution_sequence),
+      .kill_global_state(kill_global_state),
+      .kill_session_state(kill_session_state),
+      .kill_account_command(kill_account_command),
+      .kill_account_kill(kill_account_kill),
+      .kill_account_index(kill_account_index),
+      .cancel_on_disconnect(cancel_on_disconnect),
+      .cancel_gap(cancel_gap),
+      .kill_disconnect(kill_disconnect),
+      .kill_busy(kill_busy),
+      .kill_done(kill_done),
+      .kill_done_event(kill_done_event),
+      .kill_waiting(kill_waiting),
+      .kill_account_waiting(kill_account_waiting),
       .units_busy(units_busy),
       .busy(config_busy),
       .irq(irq),
       .init_busy()
   );
 
-  // Hold the audit stream idle until the audit unit exists
-  assign m_aud_tvalid = 1'b0;
-  assign m_aud_tdata = '0;
-  assign m_aud_tkeep = '0;
-  assign m_aud_tlast = 1'b0;
+  // Audit accepted gate cancels at their hand-off
+  assign gate_cancel.valid = cancel_path.send_valid;
+  assign gate_cancel.session = cancel_path.send_session;
+  assign gate_cancel.accept = 1'b1;
+  assign gate_cancel.rec = cancel_path.send_rec;
+  assign gate_cancel.launch = '0;
+
+  // Audit stream and per-account counters
+  szp_audit #(
+      .NUM_ACCOUNTS(NUM_ACCOUNTS)
+  ) u_audit (
+      .clk(clk),
+      .rst(rst),
+      .slot(slot),
+      .handoff(handoff),
+      .gate_cancel(gate_cancel),
+      .readback(counter_readback),
+      .anomaly(anomaly),
+      .epoch(epoch[EPOCH_FIELD_W-1:0]),
+      .ptp_time(ptp_time),
+      .commit(commit_pulse),
+      .committed_epoch(committed_epoch),
+      .commit_hold(commit_hold),
+      .audit_hold(audit_hold),
+      .init_busy(audit_busy),
+      .m_aud_tvalid(m_aud_tvalid),
+      .m_aud_tready(m_aud_tready),
+      .m_aud_tdata(m_aud_tdata),
+      .m_aud_tkeep(m_aud_tkeep),
+      .m_aud_tlast(m_aud_tlast)
+  );
 
 endmodule
