@@ -44,6 +44,23 @@ module tb_config #(
   logic irq;
   logic init_busy;
 
+  // Kill unit side, driven by the sequencer
+  logic kill_global_state;
+  logic [NUM_SESSIONS-1:0] kill_session_state;
+  logic kill_account_command;
+  logic kill_account_kill;
+  logic [$clog2(NUM_ACCOUNTS)-1:0] kill_account_index;
+  logic [NUM_SESSIONS-1:0] cancel_on_disconnect;
+  logic [NUM_SESSIONS-1:0][15:0] cancel_gap;
+  logic [NUM_SESSIONS-1:0] kill_disconnect = '0;
+  logic kill_busy = 1'b0;
+  logic kill_done = 1'b0;
+  logic kill_done_event = 1'b0;
+  logic [NUM_SESSIONS-1:0] kill_waiting = '0;
+  logic kill_account_waiting = 1'b0;
+  int account_commands = 0;
+  logic last_account_kill;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -81,6 +98,19 @@ module tb_config #(
       .reference_dropped(reference_dropped),
       .order_sequence(order_sequence),
       .execution_sequence(execution_sequence),
+      .kill_global_state(kill_global_state),
+      .kill_session_state(kill_session_state),
+      .kill_account_command(kill_account_command),
+      .kill_account_kill(kill_account_kill),
+      .kill_account_index(kill_account_index),
+      .cancel_on_disconnect(cancel_on_disconnect),
+      .cancel_gap(cancel_gap),
+      .kill_disconnect(kill_disconnect),
+      .kill_busy(kill_busy),
+      .kill_done(kill_done),
+      .kill_done_event(kill_done_event),
+      .kill_waiting(kill_waiting),
+      .kill_account_waiting(kill_account_waiting),
       .units_busy(units_busy),
       .busy(busy),
       .irq(irq),
@@ -708,14 +738,7 @@ module tb_config #(
     read_expect(REG_STAGE_STATUS, 32'd0, OKAY);
     read_expect(REG_KILL_STATUS, 32'd0, OKAY);
     write_expect(REG_KILL_STATUS, 32'd1, SLVERR);
-    write_expect(REG_KILL_GLOBAL, 32'd1, OKAY);
-    write_expect(REG_KILL_SESSION, 32'h5, OKAY);
-    write_expect(REG_KILL_ACCOUNT, 32'd77, OKAY);
-    write_expect(REG_KILL_CMD, 32'h3, OKAY);
-    read_expect(REG_KILL_GLOBAL, 32'd1, OKAY);
-    read_expect(REG_KILL_SESSION, 32'h5, OKAY);
-    read_expect(REG_KILL_ACCOUNT, 32'd77, OKAY);
-    read_expect(REG_KILL_CMD, 32'h3, OKAY);
+    test_kill_registers();
     reference_dropped = $urandom();
     read_expect(REG_REF_DROP_COUNT, reference_dropped, OKAY);
     write_expect(REG_REF_DROP_COUNT, 32'd0, SLVERR);
@@ -1123,6 +1146,136 @@ module tb_config #(
                instrument_requests, readback_requests);
       errors++;
     end
+  endtask
+
+  // Count account commands sent to the kill unit
+  always @(posedge clk) begin
+    if (!rst && kill_account_command) begin
+      account_commands++;
+      last_account_kill = kill_account_kill;
+    end
+  end
+
+  task automatic expect_commands(input int count, input logic kill, input string what);
+    wait_cycles(2);
+    if (account_commands != count || (count != 0 && last_account_kill !== kill)) begin
+      $display("ERROR %s: %0d account commands, last kill %b, expected %0d and %b", what,
+               account_commands, last_account_kill, count, kill);
+      errors++;
+    end
+    checks++;
+  endtask
+
+  task automatic expect_state(input logic global, input logic [NUM_SESSIONS-1:0] sessions);
+    if (kill_global_state !== global || kill_session_state !== sessions) begin
+      $display("ERROR kill state %b %b, expected %b %b", kill_global_state, kill_session_state,
+               global, sessions);
+      errors++;
+    end
+    checks++;
+  endtask
+
+  // Kill registers, their refusals and the kill interrupt
+  task automatic test_kill_registers();
+    logic [31:0] sessions;
+    logic [31:0] account;
+    int commands;
+    $display("[%0t] kill registers", $time);
+    sessions = 32'((64'd1 << NUM_SESSIONS) - 1);
+    account = 32'(NUM_ACCOUNTS - 1);
+    commands = account_commands;
+
+    // Take kills and releases while the kill unit is idle
+    $display("[%0t] kill registers with the kill unit idle", $time);
+    write_expect(REG_KILL_GLOBAL, 32'hFFFF_FFFF, OKAY);
+    read_expect(REG_KILL_GLOBAL, 32'd1, OKAY);
+    write_expect(REG_KILL_SESSION, 32'hFFFF_FFFF, OKAY);
+    read_expect(REG_KILL_SESSION, sessions, OKAY);
+    expect_state(1'b1, NUM_SESSIONS'(sessions));
+    write_expect(REG_KILL_ACCOUNT, account, OKAY);
+    read_expect(REG_KILL_ACCOUNT, account, OKAY);
+    write_expect(REG_KILL_CMD, 32'd3, SLVERR);
+    write_expect(REG_KILL_CMD, 32'd1, OKAY);
+    expect_commands(commands + 1, 1'b1, "account kill");
+    write_expect(REG_KILL_CMD, 32'd2, OKAY);
+    expect_commands(commands + 2, 1'b0, "account release");
+    if (NUM_ACCOUNTS < 65536) begin
+      write_expect(REG_KILL_ACCOUNT, 32'(NUM_ACCOUNTS), OKAY);
+      write_expect(REG_KILL_CMD, 32'd1, SLVERR);
+      expect_commands(commands + 2, 1'b0, "kill of an account out of range");
+      write_expect(REG_KILL_ACCOUNT, account, OKAY);
+    end
+    write_expect(REG_KILL_GLOBAL, 32'd0, OKAY);
+    write_expect(REG_KILL_SESSION, 32'd0, OKAY);
+    read_expect(REG_KILL_GLOBAL, 32'd0, OKAY);
+    read_expect(REG_KILL_SESSION, 32'd0, OKAY);
+    expect_state(1'b0, '0);
+
+    // While busy, take new kills and refuse releases
+    $display("[%0t] kill registers with a sweep running", $time);
+    kill_busy = 1'b1;
+    write_expect(REG_KILL_SESSION, 32'd1, OKAY);
+    read_expect(REG_KILL_SESSION, 32'd1, OKAY);
+    write_expect(REG_KILL_SESSION, sessions, OKAY);
+    write_expect(REG_KILL_SESSION, 32'd0, SLVERR);
+    read_expect(REG_KILL_SESSION, sessions, OKAY);
+    write_expect(REG_KILL_GLOBAL, 32'd0, OKAY);
+    write_expect(REG_KILL_GLOBAL, 32'd1, OKAY);
+    write_expect(REG_KILL_GLOBAL, 32'd0, SLVERR);
+    read_expect(REG_KILL_GLOBAL, 32'd1, OKAY);
+    expect_state(1'b1, NUM_SESSIONS'(sessions));
+    write_expect(REG_KILL_CMD, 32'd2, SLVERR);
+    expect_commands(commands + 2, 1'b0, "release while busy");
+    write_expect(REG_KILL_CMD, 32'd1, OKAY);
+    expect_commands(commands + 3, 1'b1, "account kill while busy");
+
+    // Refuse a second account kill while one waits for its sweep
+    kill_account_waiting = 1'b1;
+    write_expect(REG_KILL_CMD, 32'd1, SLVERR);
+    expect_commands(commands + 3, 1'b1, "account kill while another waits");
+    kill_account_waiting = 1'b0;
+
+    // Report status, then release once the unit is idle
+    kill_done = 1'b1;
+    kill_waiting = NUM_SESSIONS'(sessions);
+    read_expect(REG_KILL_STATUS, {16'd0, 8'(sessions), 8'd3}, OKAY);
+    kill_busy = 1'b0;
+    kill_waiting = '0;
+    read_expect(REG_KILL_STATUS, 32'd2, OKAY);
+    kill_done = 1'b0;
+    write_expect(REG_KILL_GLOBAL, 32'd0, OKAY);
+    write_expect(REG_KILL_SESSION, 32'd0, OKAY);
+    write_expect(REG_KILL_CMD, 32'd2, OKAY);
+    expect_commands(commands + 4, 1'b0, "release after the sweep");
+    expect_state(1'b0, '0);
+
+    // Set the session bit on a disconnect
+    kill_disconnect = 1;
+    next_cycle();
+    kill_disconnect = '0;
+    read_expect(REG_KILL_SESSION, 32'd1, OKAY);
+    write_expect(REG_KILL_SESSION, 32'd0, OKAY);
+
+    // Raise the kill interrupt on a done event
+    $display("[%0t] kill done interrupt", $time);
+    kill_done_event = 1'b1;
+    next_cycle();
+    kill_done_event = 1'b0;
+    read_expect(REG_IRQ_STATUS, 32'd2, OKAY);
+    if (irq !== 1'b0) begin
+      $display("ERROR irq high with the kill interrupt masked");
+      errors++;
+    end
+    write_expect(REG_IRQ_MASK, 32'd2, OKAY);
+    wait_cycles(1);
+    if (irq !== 1'b1) begin
+      $display("ERROR irq low with a pending kill interrupt");
+      errors++;
+    end
+    write_expect(REG_IRQ_STATUS, 32'd2, OKAY);
+    read_expect(REG_IRQ_STATUS, 32'd0, OKAY);
+    write_expect(REG_IRQ_MASK, 32'd0, OKAY);
+    checks++;
   endtask
 
   // Interrupt and anomaly counter
