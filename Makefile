@@ -13,7 +13,7 @@ WAIVERS    := rtl/lint/waivers.vlt
 # slang waiver: a width cast written for parameterized sizes is a no-op in some builds
 SLANG_WAIVERS := -Wno-useless-cast
 
-.PHONY: lint elab test model mutants clean
+.PHONY: lint elab test test-long synth model mutants clean
 
 # Lint every build with both tools. The RAM macro view gets slang only, because
 # Verilator takes minutes over thousands of macro instances.
@@ -30,17 +30,28 @@ macro-lint-%:
 	slang --quiet -Wextra -Werror $(SLANG_WAIVERS) --top $(TOP) -f rtl/szp_$*.f $(MACRO_VIEW)
 
 # Elaborate every build in Yosys
-# Elaborate the small build by default; the large build takes about 17 minutes
-# in the Yosys check pass, so it runs as elab-large outside the per-landing CI
-ELAB_BUILDS ?= small
-
-elab: $(addprefix elab-,$(ELAB_BUILDS))
+elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	$(PYTHON) scripts/elab.py --top $(TOP) --filelist rtl/szp_$*.f --out $(BUILD)/elab/$*
 
 test:
 	$(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(JOBS)
+
+# Runs too long for CI: 200,000 orders, large-build capacity, long random runs
+test-long:
+	$(PYTHON) scripts/run_tests.py --list dv/tests_long.list --build-dir $(BUILD)/tests-long --jobs $(JOBS)
+
+# Synthesize and time every build on ASAP7 with the RAM macro view. Needs
+# FLOW_HOME and takes more than an hour per build, most of it in ABC.
+# SYNTH_FLAGS=--quick maps with a single-pass ABC script instead.
+SYNTH_THREADS ?= 2
+SYNTH_FLAGS ?=
+
+synth: $(addprefix synth-,$(BUILDS))
+
+synth-%:
+	$(PYTHON) scripts/synth.py --build $* --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) --out $(BUILD)/synth/$*
 
 model:
 	scripts/run_model.sh $(BUILD)/model

@@ -15,12 +15,18 @@ UNDRIVEN_CONSTANT = re.compile(r"^\d+'[xz]+$")
 
 def yosys_script(top, filelist, rtlil):
     return "\n".join([
-        f"read_slang -D SYNTHESIS --ignore-assertions -f {filelist} --top {top}",
+        # Infer memories from the marked RAM arrays only. Pipeline arrays that
+        # slang would infer as memories have constant-address reads as wide as
+        # a whole stage record, and check spends minutes on each of them.
+        f"read_slang -D SYNTHESIS --ignore-assertions --no-implicit-memories -f {filelist} --top {top}",
         f"hierarchy -check -top {top}",
         "proc",
         "flatten",
-        "check -nolatches",
         f"write_rtlil {rtlil}",
+        # Split wide bitwise cells into gates. check copies the whole port for
+        # every bit edge it records, so its time grows with the square of the width.
+        "simplemap t:$buf t:$pos t:$not t:$and t:$or t:$xor t:$xnor t:$mux t:$bwmux",
+        "check -nolatches",
     ]) + "\n"
 
 
@@ -52,6 +58,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--out", required=True, help="folder for the script, log and netlist")
+    parser.add_argument("--root", default=str(ROOT), help="tree to elaborate")
     args = parser.parse_args()
 
     out = Path(args.out).resolve()
@@ -66,7 +73,7 @@ def main():
     # Elaborate
     print(f"elab: {args.filelist} top {args.top}", flush=True)
     result = subprocess.run(["yosys", "-q", "-l", str(log), "-s", str(script)],
-                            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            cwd=args.root, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True)
     if result.returncode != 0 or not rtlil.exists():
         text = log.read_text(errors="replace") if log.exists() else result.stdout

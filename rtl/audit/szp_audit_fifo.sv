@@ -47,8 +47,8 @@ module szp_audit_fifo
   // Record k of the stream lives in bank k mod 2
   always_comb begin
     bank_push = '0;
-    bank_push_data[write_bank] = push_record[0];
-    bank_push_data[!write_bank] = push_record[1];
+    bank_push_data[0] = write_bank ? push_record[1] : push_record[0];
+    bank_push_data[1] = write_bank ? push_record[0] : push_record[1];
     if (push_count != 2'd0) bank_push[write_bank] = 1'b1;
     if (push_count == 2'd2) bank_push[!write_bank] = 1'b1;
   end

@@ -53,7 +53,9 @@ module szp_ram_2r1w #(
     );
 `endif
   end else begin : g_array
-    logic [WIDTH-1:0] mem[DEPTH];
+    // Only arrays marked as RAM are inferred as memories, because Yosys runs with
+    // --no-implicit-memories to keep pipeline arrays as flops.
+    (* ram_style = "block" *) logic [WIDTH-1:0] mem[DEPTH];
 
     // Write the row from a plain always block. The random fill below also
     // writes the array, and always_ff allows only one writer.

@@ -64,8 +64,11 @@ module szp_static_tick
   always_ff @(posedge clk) begin
     for (int i = 0; i < CHUNKS; i++) begin
       for (int j = 0; j < CHUNKS; j++) begin
+        // Products at or above bit 64 drop out of the product word
         if (i + j < CHUNKS) begin
           product_s7[i][j] <= shifted_s6[i*CHUNK_W+:CHUNK_W] * inverse_s6[j*CHUNK_W+:CHUNK_W];
+        end else begin
+          product_s7[i][j] <= '0;
         end
       end
     end
