@@ -417,14 +417,14 @@ module szp_cuckoo_core
       cam_superseded[index] = cam_superseded[index] && cam_valid[index];
     end
 
-    // Drain one parked removal
+    // Drain one parked removal per idle RAM
     cam_drain = '0;
-    for (int index = CAM_DEPTH - 1; index >= 0; index--) begin
+    for (int unsigned index = 0; index < CAM_DEPTH; index++) begin
       if (!init_valid && cam_valid[index] && !cam_superseded[index] && !drain_used[slot_of(
               cam_way[index], cam_pos[index]
           )]) begin
-        cam_drain = '0;
         cam_drain[index] = 1'b1;
+        drain_used[slot_of(cam_way[index], cam_pos[index])] = 1'b1;
       end
     end
 

@@ -313,6 +313,8 @@ module szp_lookup_coid
   logic plan_inplace;
   target_t plan_target;
   logic plan_need;
+  logic [2:0] plan_start;
+  logic [2:0] plan_slot;
 
   always_comb begin
     plan_track = track(stage_track[PLAN], events);
@@ -338,6 +340,7 @@ module szp_lookup_coid
     plan_stash  = ~stash_valid & ~plan_claimed;
 
     plan_target = '0;
+    plan_slot = plan_start;
     if (plan_inplace) begin
       plan_target.valid = 1'b1;
       plan_target.stash = plan_track.loc.kind == LOC_STASH;
@@ -346,12 +349,15 @@ module szp_lookup_coid
       plan_target.row   = plan_track.rows[plan_track.loc.way];
       plan_target.sidx  = plan_track.loc.sidx;
     end else if (|plan_free) begin
+      // Start the search at a rotating position, so inserts and later deletes spread over the
+      // slot RAMs instead of all writing the first position of a lightly loaded table
       plan_target.valid = 1'b1;
-      for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-        if (plan_free[slot]) begin
-          plan_target.way = slot[2];
-          plan_target.pos = slot[1:0];
-          plan_target.row = plan_track.rows[slot[2]];
+      for (int offset = SLOTS - 1; offset >= 0; offset--) begin
+        plan_slot = plan_start + 3'(offset);
+        if (plan_free[plan_slot]) begin
+          plan_target.way = plan_slot[2];
+          plan_target.pos = plan_slot[1:0];
+          plan_target.row = plan_track.rows[plan_slot[2]];
         end
       end
     end else if (|plan_stash) begin
@@ -375,6 +381,12 @@ module szp_lookup_coid
           || (combination[0] == 1'b0 && stage_plan[PLAN+1].valid && stage_plan[PLAN+1].stash);
       verdict[combination] = (plan_need && !fits) ? REASON_CAPACITY_COID : REASON_NONE;
     end
+  end
+
+  // Advance the start position with every new placement
+  always_ff @(posedge clk) begin
+    if (rst) plan_start <= '0;
+    else if (plan_target.valid && !plan_inplace) plan_start <= plan_start + 3'd1;
   end
 
   // Combine the snapshot at S+2, then follow table changes

@@ -235,6 +235,8 @@ module szp_lookup_tb
   int unsigned cover_first_cycle_requests;
   int unsigned moves[3];
   int unsigned stash_peak[3];
+  int unsigned parked_peak;
+  int unsigned deletes_sent;
   int unsigned lookups_checked;
   int unsigned commands_done;
 
@@ -1035,6 +1037,12 @@ module szp_lookup_tb
       if (used[table_index] > stash_peak[table_index]) stash_peak[table_index] = used[table_index];
     end
 
+    // Track the parked removals of the order ID table
+    if ($countones(dut.u_coid.u_core.cam_valid) > parked_peak) begin
+      parked_peak = $countones(dut.u_coid.u_core.cam_valid);
+    end
+    deletes_sent += hash_update.coid_delete_valid;
+
     // Lookups that meet their key in each phase of a chain step
     s = ring[cycle%RING];
     if (!(s.ord_valid && s.ord_reason == REASON_NONE)) return;
@@ -1767,6 +1775,9 @@ module szp_lookup_tb
             || cover_stale_delete == 0 || cover_retry_removals == 0)) begin
           error("late, reissued or stale deletes not seen");
         end
+        if (scenario == "load" && deletes_sent * 3 < cycle - INIT_CYCLES) begin
+          error("deletes fell below two in every six cycles");
+        end
         if (scenario == "random" && NUM_HANDLES < 64
             && (cover_combination_split == 0 || cover_exe_full == 0)) begin
           error("capacity corner cases not seen");
@@ -1808,6 +1819,7 @@ module szp_lookup_tb
     $display("coverage: %0d deletes after their handle was reused, %0d deletes sent twice",
              cover_reused_delete, cover_reissued_delete);
     $display("coverage: %0d entries removed by a keyed retry", cover_retry_removals);
+    $display("coverage: %0d order ID deletes, removal queue peak %0d", deletes_sent, parked_peak);
     if (lookups_checked == 0) error("no lookup was checked");
     if (errors == 0) begin
       string name;
