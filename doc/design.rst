@@ -13,11 +13,13 @@ cycles is a property of the pipeline's shape.
 
     s_ord[s] --> szp_framer --+                                   +--> szp_egress[s] --> m_ord[s]
     s_exe[s] --> szp_framer --+--> szp_issue --> szp_lookup ------+                  --> m_rsp[s]
-    s_ref    --> szp_framer --+        |         szp_static       |
-                                       |         szp_order_table  +--> szp_decision
-                                       |         szp_exec         |
-                                       |         szp_exposure ----+
-    s_axil   --> szp_config (registers, versioned limit tables, epochs, readback)
+    s_ref    --> szp_framer --+      ^           szp_static       |
+                                     |           szp_order_table  +--> szp_decision --> szp_audit --> m_aud
+                                     |           szp_exec         |
+                                     |           szp_exposure     |
+                                     |           szp_rate --------+
+    link_up  --> szp_kill (ownership summary, sweep, gate cancels into free slots)
+    s_axil   --> szp_config (registers, versioned limit tables, epochs, kill, readback)
 
 All modules carry the prefix ``szp_``. Units meet through SystemVerilog
 interfaces with modports (``rtl/if``). The top, ``szp_gate``, has flat ports.
@@ -69,9 +71,12 @@ A record of session *s* enters in the first cycle S at or after T+1 with S mod
 ``NUM_SESSIONS`` = *s*. The framer never completes two records of one stream
 fewer than 6 cycles apart, and a session's slots recur every ``NUM_SESSIONS``
 cycles (at most 4), so a completed record never waits for a second slot. Two
-records that touch one order always come from the same session, so they are
-at least 4 slots apart. Two records of one account can be in consecutive
-slots.
+records that touch one order always come from the same session. In the large
+build two records of one lane of that session are therefore at least 4 slots
+apart, but an order record and an execution report for one order can be one
+slot apart when the build has fewer than four sessions, and a gate cancel can
+follow a client record of its order in the next free slot. Two records of one
+account can be in consecutive slots.
 
 Forwarding and the accept selection
 -----------------------------------
@@ -94,6 +99,423 @@ quantity is held in two fields, one written by each lane: the order lane
 accumulates reserved notional and the execution lane accumulates released
 notional, and the exposure is their difference. Readers of the other lane's
 field take forwarding from its writes in flight.
+
+Order table and execution lane
+------------------------------
+
+``szp_order_table`` keeps each handle's state in two halves of equal depth,
+each a ``szp_ram_2r1w``. The order half (terms, requests, reservation as the
+order lane last set it) is written only by the order lane at L, and the
+execution half (cumulative fill, responses, closure, reservation as the
+execution lane last set it) only by ``szp_exec`` at L. Replace pending and
+cancel pending are each a pair of toggles, one per half, and a half whose
+generation differs from the order half's reads as empty. Both lanes read both
+halves early, follow every write at L until they use the copy, and take the
+rows of records still ahead of them from the other lane's pipeline.
+
+Requests ahead of a report
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An execution report sees every order record of earlier slots, so a replace or
+cancel of its order that is still in flight changes what the report does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request ahead of the report
+     - When its accept is known
+     - How the execution lane uses it
+   * - 8 or more slots
+     - Before S+3
+     - In the copy of the order
+   * - 4 to 7 slots
+     - Before S+8
+     - Both outcomes computed, one selected at S+7
+   * - 3 slots
+     - At S+8
+     - Both outcomes computed, one selected at S+8
+   * - 1 or 2 slots
+     - At L
+     - Both outcomes passed on, L selects
+
+Requests one to three slots ahead occur only in builds with fewer than four
+sessions, because a report and an order of one session come from different
+streams. Only a replace changes the release (the reserved notional R becomes
+the larger of the two terms), and both replace and cancel keep a filled order
+open. The lane therefore computes, at S+7, a second release, reservation and
+closure that hold if the request is accepted. For a request one or two slots
+ahead it presents both releases on ``szp_exec_delta_if``, where
+``release_alt_on`` names the accept bit that selects the second one (bit 0 for
+the slot one ahead, bit 1 for two ahead). ``szp_exposure`` adds each variant
+into its sums for the four combinations of the two slots ahead, so the check
+of an order behind the report and the ledger write at L both follow the actual
+accepts. The closure is settled in the lane as soon as the accept is known,
+and the row that the lane publishes to later records is the settled one. A
+record that reads it before then (a gate cancel close behind, or in the small
+build a report six slots behind) computes its own outcome for both values.
+
+When a gate cancel and a client replace of one order are both within three
+slots ahead of a report, the lane follows the replace. The report's own ledger
+change and its write at L stay exact, and only the closure that it forwards to
+the next two slots can be wrong, in the case that the replace is rejected, the
+gate cancel accepted and the fill takes the leaves to zero.
+
+Gate cancels
+~~~~~~~~~~~~
+
+A gate cancel carries flag bit 0 and names its order by handle and
+generation, so the order table reads that handle at S+3 instead of the COID
+table's answer. It matches when the order is live with the same generation,
+and it is judged for cancel pending like a client cancel. It can sit in the
+slot after a client cancel, a gate cancel or a report of the same order, so
+the order table forms every verdict at S+8 for each combination of the two
+slots ahead: an accepted cancel one or two slots ahead makes the order's cancel
+pending, and a report ahead that waits on its own request closes the order
+only in the combinations where that request is rejected. At L an accepted gate
+cancel toggles the order half's cancel request exactly as a client cancel
+does.
+
+For every order-lane record that matched a live order, ``szp_order_ctx_if``
+carries at L the order as it stands (``matched``): session, side, COID, the
+signed price and quantity of the current terms, account, instrument, handle
+and generation. The other fields, ``msg_type`` included, are zero. The order
+half keeps the sign of each price term for this purpose.
+
+Timing
+~~~~~~
+
+The second release for a request one or two slots ahead starts from that
+request's reservation, which the order table produces at S+7 of the request.
+The execution lane therefore selects it and subtracts in the same stage, a
+96-bit subtract after a 3-to-1 multiplexer. It has not been synthesized and is
+a timing risk at the slow corner, like the lane's other 96-bit subtracts. The
+exposure unit's extra work is a 2-to-1 multiplexer in front of each release
+term of its stage-8 sums, which are now formed for four combinations instead
+of one.
+
+Lookup tables
+-------------
+
+``szp_lookup`` holds three cuckoo tables: instruments, COIDs and positions
+(account-instrument pairs). Each table has two ways of buckets with four slots
+and a stash of four entries, and each slot position of a way is its own RAM,
+so an insert, a move or a delete is one write. A lookup reads both buckets at
+S, and at S+2 it compares the eight slots, the stash and the inserts still in
+flight. An insert that finds both buckets full goes to the stash. A chain then
+moves stash entries back into the ways in cycles without a lookup, with up to
+16 swaps per attempt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Key
+     - Rows per way, large and small build
+     - Slots per entry at capacity
+   * - Instruments
+     - Instrument ID
+     - 8,192 and 1,024
+     - 2
+   * - COIDs
+     - Session and COID
+     - 16,384 and 2,048
+     - 2
+   * - Positions
+     - Account and instrument ID
+     - 16,384 and 2,048
+     - 2
+
+Row hashes
+~~~~~~~~~~
+
+Each way uses the low bits of its own 32-bit hash of the key, which is
+zero-extended to 96 bits. The hash spreads each 32-bit word of the key with an
+xorshift of its own, folds the three words by rotation and XOR, and ends with
+three nonlinear rounds. A round is x XOR (NOT rot(x, a) AND rot(x, b))
+followed by a left and a right xorshift. The rounds must be nonlinear because
+a linear hash maps a range of accounts times a few instrument IDs onto a
+fraction of the rows, and the positions table then refuses orders far below
+its capacity. The constants are in ``szp_lookup_pkg``. The hash lies between
+the slot register and the RAM address at S and has not been timed.
+
+A set of keys chosen against the hash can still fill both buckets of a key and
+the stash, and an order that needs a new entry is then refused for capacity
+early. The measured figures below use the key shapes of the tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Keys
+     - Result
+   * - ``positions_capacity``
+     - small
+     - 8,192 orders, 256 accounts times 32 instrument IDs 7,919 apart
+     - 8,128 open pairs accepted, then ``CAPACITY_POSITIONS``
+   * - ``lookup_capacity_pairs_small``
+     - small, unit
+     - the same shape
+     - 8,128 orders and 64 fills, no early capacity verdict
+   * - ``lookup_capacity_pairs_large``
+     - large, unit
+     - 4,096 accounts times 16 instrument IDs 7,919 apart
+     - 65,472 orders and 64 fills, no early capacity verdict
+   * - ``lookup_capacity_large``
+     - large, unit
+     - 4,096 accounts times 16 consecutive instrument IDs
+     - 65,472 orders and 64 fills, no early capacity verdict
+
+The COID chain must not move in the cycle before an insert lands, because the
+move and the insert would both write the location table. With four sessions
+at full rate that leaves the chain almost no cycle, so the COID table relies
+on where inserts land and refuses new orders with ``CAPACITY_COID`` from about
+56,900 open orders in the large build (``table_capacity``). This is a known
+issue.
+
+COID deletes
+~~~~~~~~~~~~
+
+When an order becomes terminal, the order table sends a delete with the
+order's session, COID, handle and generation. The engine keeps two tables
+indexed by handle: the location table holds the position of the latest
+generation inserted under the handle, and the removed table holds the
+generation that the handle last removed. The delete reads both at L+1. At L+2
+it removes the named position when the location entry holds its generation,
+the removed table does not, and its key hashes to the named bucket, or when
+the stash holds its key and value. The removed table then records the
+generation. This is the normal path, with one read and one write.
+
+A delete that misses on that path is retried by key. This happens when its
+handle was inserted again before the delete arrived, when it is sent twice, or
+when its order's insert has not landed yet. The retry waits in a queue of four
+entries for a cycle without an order lookup or a delete, reads the key's two
+buckets through the lookup port, and removes the entry only if it still holds
+the delete's handle and generation. An entry that a new order with the same
+COID overwrites in place while the retry reads is left alone. A lookup that
+finds an entry covered by a waiting retry reports it absent, so a delete takes
+effect for every slot after its own.
+
+The normal path trusts the handle and generation, which name one order, and
+checks the key only against the bucket. The stash and the retry compare the
+full key. The order table sends each delete once, at the terminal transition
+and before the handle can be reused, so a delete from the gate's own order
+table takes the normal path. The checker flags a fifth waiting retry as an
+overflow.
+
+A removal is one write of the slot RAM that holds the entry. When an insert or
+a chain move writes the same RAM in that cycle, the removal is parked in a
+queue of four entries, and lookups treat its slot as empty until it is
+written. Every RAM that has no other write in a cycle clears one parked
+removal. The COID table starts its search for a free position at a counter
+that advances with every new placement, so inserts, and the deletes that
+follow them, are spread over the eight slot RAMs. If every insert took the
+first free position, a lightly loaded table would hold almost every COID in
+way 0, position 0, and that RAM would need about eight writes in six cycles
+at the full rate of four sessions.
+
+The queue depth has been measured, not proven. The checker flags a fifth
+parked removal as an overflow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Traffic
+     - Result
+   * - ``lookup_load_mid``
+     - mid, unit
+     - four sessions at full rate for 60,000 cycles, 32,202 deletes
+     - at most two parked removals
+   * - ``lookup_load_large``
+     - large, unit
+     - four sessions at full rate for 14,400 cycles, 9,602 deletes
+     - at most one parked removal
+
+Cancels, gate cancels with their zero COID included, look up their COID and
+pair but change no table.
+
+Rate buckets
+------------
+
+``szp_rate`` holds the session buckets in registers and the account buckets
+in one RAM, ``NUM_ACCOUNTS`` rows deep, behind ``szp_ram_1r1w``. A row holds
+both buckets of an account and the tick of their last use, so a record makes
+one read and one write. The unit reads the session entry at S and shares the
+global entry's read with ``szp_static``, which reads the same entry with the
+same epoch in the same cycle. Both settings arrive at S+2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row field
+     - Bits
+   * - Tick of last use
+     - 12
+   * - Message bucket level and remembered setting
+     - 32 + 32
+   * - Order bucket level and remembered setting
+     - 32 + 32
+
+Session buckets
+~~~~~~~~~~~~~~~
+
+Every slot of a session updates that session's registers at L: a record
+applies its charges, and a slot without one refills with the remembered
+setting. A session's records are at least four slots apart, so the record
+before it has written its registers by S+7. The record refills at S+8 from
+the registers (at most one tick has passed), checks at S+9 and writes at L,
+where the order token follows the decision's accept bit.
+
+Account buckets and forwarding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The row is written one cycle after L from a write-back register, so the RAM
+has exactly one writer. Every stage from S to S+9 compares its row with the
+write-back register and takes the written row when they match. By S+9 the
+record therefore holds the row as it stands after the slot two ahead. The slot
+just ahead is still undecided at S+9. When it holds the same row, the record
+starts from that slot's two candidate rows (one per accept of its own, already
+narrowed by the accept of the slot before it) and produces a check for each.
+Each record registers four candidate rows at S+9, one per accept of the slot
+ahead and of its own, and L selects one with the two accept bits on
+``szp_ledger_if``.
+
+The RAM read gives the elapsed ticks from the row's tick, and the refill is
+one 12 by 16 multiply at S+2. A row taken from the write-back register is at
+most eleven slots older than the record, so its refill is either 0 or one
+tick's worth and needs no multiply.
+
+Refresh and the tick wrap
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ticks are kept 12 bits wide, so the stamp wraps every 1,048,576 cycles. A slot
+without a record that uses an account refreshes the next row of a counter: it
+reads the row, refills it with the remembered setting and writes it back
+through the same pipeline. The refresh is skipped when a write to that row is
+in flight, because that write brings the row up to date. With at least one
+slot in three free at full load, every row is visited within about 12,300
+cycles in the large build, well inside half a wrap. The refill arithmetic is
+exact, so a refresh never changes what a later record sees.
+
+Timing
+~~~~~~
+
+The recurrence through the slot just ahead sits in S+9. After a two-way
+select of the starting row, three sums run side by side: the level plus the
+refill, the same less one token, and the same less the full level. Their
+signs decide the cap and the check, and a final select picks the new level,
+so the stage holds one add depth with its muxes. It has not been synthesized
+and remains a timing risk at the slow corner.
+
+Audit and counters
+------------------
+
+``szp_audit`` takes its records one stage after L, at S+11, where the
+hand-off presents the finished decision. The execution report of the slot
+travels from S to S+11 in a 16-entry carry RAM, addressed by the cycle count
+like the decision's own carry, together with any counter readback of the
+slot. The anomaly flags, the epoch and ``ptp_time`` are registered at L. At
+S+11 the unit forms up to two records, the report first, numbers them and
+registers them into the audit FIFO in the next cycle.
+
+The FIFO is two ``szp_fifo`` banks of 64 records. Record k of the stream goes
+to bank k mod 2, so two records a cycle need one write port per bank, and the
+output register takes the heads of both banks in stream order. A commit waits
+in a single register until a cycle in which the slot leaves room. The unit
+holds further commit writes at the slave while one waits, so no queue is
+needed.
+
+The high-water hold is registered from the FIFO count plus the records being
+written. Once it rises, records assembled in the next 16 cycles can still
+arrive (slot at most T+4, assembly at L+1, push one cycle later), which is at
+most 32 records. Raising the hold at 80 leaves 48 free places, so the bound has
+a margin of 16.
+
+The counters live in two tables of ``NUM_ACCOUNTS`` rows. The order-lane table
+(``szp_ram_1r1w``, 416 bits) holds the ten order counters and a snapshot of
+the account's three execution counters. The execution-lane table
+(``szp_ram_2r1w``, 96 bits) holds the execution counters and is written only
+by reports. Its second read port serves readbacks. Both tables are read at
+S+11 and written at S+12, and a row written in the cycle of a read is taken
+from the last-write register. A clear writes the order row only: its counters
+go to zero and the snapshot takes the execution counters as they stand after
+the slot's own report. A readback returns the execution counters minus the
+snapshot, modulo 2^32. The execution table therefore has one writer, and a
+report that meets a clear in the same slot is counted before it.
+
+Kill and mass cancel
+--------------------
+
+The kill unit (``rtl/kill``) judges new orders and replaces against the kill
+state, keeps an ownership summary of every handle, sweeps it when a target is
+killed and feeds the gate cancels it finds into free slots.
+
+The configuration unit holds the kill registers. The kill unit keeps the
+global and session kill bits of the last 11 cycles and selects, for each
+record, the value of the cycle T-7, where T is recovered from the record's
+launch stamp as ``ord_launch`` - 20. Account kills live in a one-bit table per
+account. A command reaches the table 11 cycles after it is seen, and the
+commands still on their way are compared with the record's account at S, so a
+record sees exactly the commands that govern it. The verdict is carried to S+9
+and is the same for all four accept combinations.
+
+The ownership summary holds, for each handle, an order-lane half (a live
+toggle, session, account and generation, written when a new order is
+accepted at L) and an execution-lane half (a live toggle, written when the
+order table reports the order terminal at L). An order is live while the two
+toggles differ. Both halves are split into 16 banks of 32 handles per row, so
+one sweep read returns 512 handles. Each lane reads its row at L and writes it
+back at L+1. The read cannot see the write of the cycle before, so that write
+is forwarded when it names the same bank and row. A second read port on every
+bank serves the sweep.
+
+The sweep starts 22 cycles after the kill is seen (Tk+23), when every order
+completed before the boundary has been written. It matches each block of 512
+handles against the target, holds the match vectors, and moves one match per
+session and cycle into that session's eight-entry match buffer, reading the
+next block in the cycle the held one drains. A buffer entry carries the
+handle, generation and account of the order.
+
+Kills seen while a sweep is waiting or running are collected for the next
+sweep. Global and session targets merge, while one register holds a single
+account target. The kill unit reports that register as taken
+(``account_waiting``), and the configuration unit then refuses a further
+account kill. Releases are refused while the unit is busy. A match buffer
+keeps the matches of the earlier sweep ahead of those of the later one, so an
+order found by both reaches L first with the earlier gate cancel, and the
+later one is dropped there for cancel pending.
+
+The slot issue places the head of a session's match buffer in that session's
+slot when no client order uses it, ahead of any readback. Client records have
+their ``flags`` cleared there, because flag bit 0 marks a gate cancel in the
+pipeline. Each session may have four gate cancels between the slot and
+``m_ord``. A credit returns when the decision drops a gate cancel at L or when
+its first beat is loaded on ``m_ord``. The decision sends an accepted gate
+cancel, built from the order that it matched, to the session's pacer
+(``szp_egress_cancel``), which offers it to the egress once the gap since the
+last one has passed. The egress takes it only in a window with no decision
+due, so decisions keep their launch cycle. A window opens in the cycle that
+loads the last beat of the record ahead, and the gate cancel then takes the
+slot of that record in the launch queue. Gate cancels can therefore follow
+each other every 6 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``szp_kill``
+     - Kill events, sweep start, credits, status and the hold of ``s_ord``
+   * - ``szp_kill_verdict``
+     - ``KILLED`` verdict and the account kill table
+   * - ``szp_order_summary``
+     - Ownership summary, two halves in 16 banks
+   * - ``szp_kill_sweep``
+     - Block reads, matching and the per-session match buffers
+   * - ``szp_egress_cancel``
+     - Per-session gate-cancel queue and pacing
 
 RAMs
 ----

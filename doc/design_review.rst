@@ -27,12 +27,12 @@ case yet.
      - The ownership summary was written without a read, so allocating one handle cleared the live bit of its neighbour and an account kill missed that order.
      - critical
      - Summary split into order-lane and execution-lane halves, read early and forwarded, with a sweep port.
-     - Not built. The kill unit and the summary are not in this release.
+     - ``kill_unit_summary`` (orders sharing summary rows with orders allocated and freed around them), ``kill_account``, ``kill_account_large``
    * - DR-3
      - COID deletes needed a bucket search in a free slot, and at full load the backlog grew until stale entries filled the table.
      - major
      - Each slot position is its own RAM and a location table gives every live key's place, so a delete is one read and one write.
-     - ``coid_churn``, ``lookup_random``, ``lookup_stale``. The 200,000-order run ``coid_churn_200k`` has not yet passed in a full run and is listed as a known issue.
+     - ``coid_churn``, ``coid_churn_50k``, ``lookup_load_large``, ``throughput_20k`` (four sessions at full rate). ``coid_churn_200k`` and ``throughput_200k`` run in ``make test-long``.
    * - DR-4
      - A fill for an order cancelled long before arrived after its handle was reused and was dropped as unknown, so it never reached the position.
      - critical
@@ -52,7 +52,7 @@ case yet.
      - Counters, rate buckets and the order half of the order state needed two reads or writes in one slot.
      - critical
      - Both order-state halves are 2R1W. Counters split by lane and rate bucket rows are part of the rate unit.
-     - Order state: ``order_four``. Counters and rate buckets are not built.
+     - ``order_four``, ``rate_four_sessions`` (one account in consecutive slots on four sessions), ``counters_readback_large``, ``throughput_20k``. No test yet puts an order and a report of different accounts in every slot while checking the counters.
    * - DR-8
      - A buy after a full fill of the same account in the same slot was rejected by the design and accepted by the model.
      - major
@@ -62,27 +62,27 @@ case yet.
      - A fill and a late replace reject stranded 200 of reservation after the order was gone.
      - major
      - The reservation is R of the order's state, recomputed on every event, and the terminal transition releases what is left.
-     - ``replace_fill_race``. ``replace_fill_same_slot_large`` passes. In the small build ``replace_fill_same_slot`` is a known issue (a replace followed within three slots by a report for its order is rejected).
+     - ``replace_fill_race``, ``replace_fill_same_slot``, ``replace_fill_same_slot_large``, ``model_replace_fill_undecided``, ``order_directed_small``
    * - DR-10
      - A kill's 1,000 cancels on one session need 6,000 cycles of ``m_ord`` and cannot all leave within the target.
      - critical
      - None for one session, which is arithmetic. Listed as a known issue.
-     - Not built. The kill unit is not in this release.
+     - ``mass_cancel_spread`` (last gate cancel at Tk+1,670), ``mass_cancel_single`` and ``mass_cancel_single_large`` (Tk+6,056 and Tk+6,170, a known issue)
    * - DR-11
      - At full load a slot can produce up to ten audit records in six cycles against one per cycle.
      - major
      - The audit FIFO takes two records a cycle and ``m_aud`` carries two per beat.
-     - Not built. The audit unit is not in this release.
+     - ``audit_backpressure`` (four sessions, audit sink stalls, no record lost), ``audit_full_rate`` (unit). No top-level run yet combines a flood of unknown-handle reports with a kill under the audit check.
    * - DR-12
      - A Barrett tick check ended after L, and S+9 selected among nine values and settled a 96-bit compare in one stage.
      - major
      - Tick check by a multiplicative inverse, forwarding matches computed early, headroom compares over S+8 and S+9 for four outcomes.
-     - ``static_random`` for the function. No synthesis or timing run has been made.
+     - ``static_random`` for the function. ``make synth`` exists but has not finished on either build, so the stages are not timed.
    * - DR-13
      - The account-instrument table filled at about 45% load while every open order on a distinct pair is legal.
      - major
      - Cuckoo table with twice as many slots as open orders, with a free list of ledger rows.
-     - ``lookup_capacity_large`` fills the tables of the large build. At the top level ``positions_capacity`` (small build) fails: capacity rejects start near 7,430 pairs, a known issue.
+     - ``positions_capacity`` (8,128 pairs, small build), ``lookup_capacity_pairs_large`` (65,472 pairs and 64 fills, unit level). The top-level large run ``table_capacity`` meets ``CAPACITY_COID`` first, a known issue.
    * - DR-14
      - An entry untouched for 2^31 commits compared the wrong way against a 32-bit epoch tag.
      - minor
@@ -117,4 +117,4 @@ case yet.
      - Fresh handles are issued in ascending order, so after long running the live orders sit in high summary rows and a one-row-per-cycle sweep adds about 2,000 cycles.
      - major
      - The summary is to be swept in 16 banks in parallel, 128 cycles for the large build.
-     - Not built. Planned test: a kill after 64,000 orders have come and gone, with 1,000 live orders in high handles spread over two sessions, checking that the last cancel leaves within 6,000 cycles.
+     - ``kill_unit_sweep`` (65,536 handles, live orders on the highest), ``mass_cancel_spread`` (1,000 orders in high handles after about 64,000 orders, last gate cancel at Tk+1,670)

@@ -314,9 +314,130 @@ one that software gave the instrument when it inserted it.
 Audit record
 ~~~~~~~~~~~~
 
-The audit record is 512 bits, laid out as ``audit_rec_t`` with the timestamp
-in bits 63:0. The audit stream is not implemented in this release:
-``m_aud_tvalid`` stays low.
+The audit record is 512 bits, laid out as ``audit_rec_t``. A field that does
+not apply to the record's kind is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:0
+     - ``timestamp``
+     - ``ptp_time`` of cycle L of the record's slot, or of cycle Tc for a commit
+   * - 95:64
+     - ``epoch``
+     - Low 32 bits of an epoch, see the table of kinds
+   * - 127:96
+     - ``audit_sequence``
+     - 0 for the first record after reset, then one more for each record in stream order
+   * - 159:128
+     - ``slot``
+     - Low 32 bits of the cycle number of the record's slot S, or of Tc for a commit
+   * - 167:160
+     - ``kind``
+     - See the table of kinds
+   * - 175:168
+     - ``session``
+     - Session of the stream that carried the order or report (the slot's session), or of the gate cancel
+   * - 191:176
+     - ``reason``
+     - Reject reason of a reject
+   * - 223:192
+     - ``seq_num``
+     - Sequence number of the order record or the report
+   * - 239:224
+     - ``handle``
+     - Handle
+   * - 247:240
+     - ``generation``
+     - Handle generation
+   * - 255:248
+     - ``msg_type``
+     - Type of the order record as it leaves on ``m_ord`` or ``m_rsp``, or the report's type
+   * - 319:256
+     - ``coid``
+     - Client order ID
+   * - 335:320
+     - ``account``
+     - Account
+   * - 343:336
+     - ``side``
+     - Side
+   * - 351:344
+     - ``tif``
+     - Time in force of an order record
+   * - 359:352
+     - ``flags``
+     - Flags of the order record as it leaves (bit 0 set on a gate cancel)
+   * - 367:360
+     - ``anomaly``
+     - Anomaly flags of a report, see below
+   * - 399:368
+     - ``instrument``
+     - Instrument ID
+   * - 463:400
+     - ``price``
+     - ``price`` of an order record, ``last_price`` of a report
+   * - 495:464
+     - ``quantity``
+     - ``quantity`` of an order record, ``last_qty`` of a report
+   * - 511:496
+     - reserved
+     - 0
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 30 40
+
+   * - Kind
+     - Name
+     - Record fields from
+     - ``epoch``
+   * - 1
+     - ``AUDIT_ACCEPT``
+     - The forwarded order as it leaves on ``m_ord``
+     - The order's ``epoch`` field
+   * - 2
+     - ``AUDIT_REJECT``
+     - The reject as it leaves on ``m_rsp``
+     - The reject's ``epoch`` field
+   * - 3
+     - ``AUDIT_GATE_CANCEL``
+     - The gate cancel as it leaves on ``m_ord``
+     - The cancel's ``epoch`` field
+   * - 4
+     - ``AUDIT_EXEC_FLAGGED``
+     - The execution report as received, a missing beat of a short report read as zero
+     - The epoch of a record completing in cycle L
+   * - 5
+     - ``AUDIT_COMMIT``
+     - None, only ``timestamp``, ``epoch``, ``audit_sequence``, ``slot`` and ``kind`` are set
+     - The epoch that the commit starts, which governs records completing at Tc+8 or later
+
+The anomaly flags of a report are these bits. More than one can be set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Anomaly
+   * - 0
+     - Malformed
+   * - 1
+     - Unknown (a report other than a fill that matches no order)
+   * - 2
+     - Late fill
+   * - 3
+     - Overfill
+   * - 4
+     - Unattributed fill
+   * - 5
+     - Unexpected
+   * - 6
+     - The fill found no free account-instrument entry
 
 Record framing
 --------------
@@ -418,13 +539,13 @@ Reason codes
      - All types. ``account`` is at least ``NUM_ACCOUNTS``, or its limits entry in the record's epoch is not enabled
    * - 8
      - ``SESSION_MSG_RATE``
-     - Reserved for the message-rate buckets, never produced in this release
+     - All types. The session's message bucket has no token (see `Rate buckets`_)
    * - 9
      - ``ACCOUNT_MSG_RATE``
-     - Reserved, never produced in this release
+     - All types. The account's message bucket has no token
    * - 10
      - ``KILLED``
-     - Reserved for the kill switch, never produced in this release
+     - New and replace. A kill of every session, of the record's session or of its account governs the record (see `Kill switch and mass cancel`_)
    * - 11
      - ``UNKNOWN_INSTRUMENT``
      - New and replace. The instrument ID is not in the instrument table
@@ -470,9 +591,12 @@ Reason codes
    * - 25
      - ``MAX_NOTIONAL``
      - New and replace. \|price\| times quantity exceeds the instrument's maximum order notional
-   * - 26, 27
-     - order rate
-     - Reserved, never produced in this release
+   * - 26
+     - ``SESSION_ORDER_RATE``
+     - New and replace. The session's order bucket has no token
+   * - 27
+     - ``ACCOUNT_ORDER_RATE``
+     - New and replace. The account's order bucket has no token
    * - 28-34
      - exposure
      - New and raising replace. See `Exposure limits`_
@@ -486,10 +610,10 @@ Reason codes
      - ``CAPACITY_POSITIONS``
      - New and replace. The order needs a new account-instrument entry and none is free for orders
 
-A cancel is judged only by framing, ``UNKNOWN_ACCOUNT`` and the order-matching
-and pending rules (codes 13 to 15). It skips every static and exposure check,
-so a halt, a tightened quantity limit or a stale reference price never traps an
-open order.
+A cancel is judged only by framing, ``UNKNOWN_ACCOUNT``, the message buckets
+(codes 8 and 9) and the order-matching and pending rules (codes 13 to 15). It
+skips every static and exposure check, so a halt, a tightened quantity limit or
+a stale reference price never traps an open order.
 
 Orders and their reservations
 -----------------------------
@@ -603,7 +727,11 @@ An entry is allocated by the first accepted order or the first fill of its
 pair. It is freed when an execution report leaves P, OB and OS all zero. At that moment its net
 notional leaves G and restarts from zero when the pair is allocated again,
 while NET keeps its value. Orders cannot take the last 64 free entries, so a
-fill always finds one.
+fill always finds one. An order that needs a new entry is therefore accepted
+while at most ``NUM_HANDLES`` - 65 entries are in use, so the first
+``CAPACITY_POSITIONS`` reject comes with 65,472 pairs open in the large build
+and 8,128 in the small one. The entries are kept in a hash table, so a set of
+pairs chosen against its hash can meet the reject earlier.
 
 Exposure limits
 ~~~~~~~~~~~~~~~
@@ -675,6 +803,119 @@ quantity, with the instrument's limits of the record's epoch.
   With r = 0 every nonzero price fails.
 * The order notional \|price\| times quantity is exact in 96 bits.
 
+Rate buckets
+------------
+
+Four token buckets limit how fast a client can send. Every session has a
+message bucket and an order bucket, and so has every account. A message token
+is taken by every order record, an order token only by an accepted new order
+or replace. A record that finds no whole token in a bucket it must draw from
+is rejected with that bucket's reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bucket
+     - ``refill`` in
+     - ``burst`` in
+     - Checked for
+     - Reason
+   * - Session message
+     - session entry, bits 15:0
+     - session entry, bits 31:16
+     - new, cancel and replace
+     - ``SESSION_MSG_RATE`` (8)
+   * - Account message
+     - global entry, bits 47:32
+     - global entry, bits 63:48
+     - new, cancel and replace
+     - ``ACCOUNT_MSG_RATE`` (9)
+   * - Session order
+     - session entry, bits 47:32
+     - session entry, bits 63:48
+     - new and replace
+     - ``SESSION_ORDER_RATE`` (26)
+   * - Account order
+     - global entry, bits 79:64
+     - global entry, bits 95:80
+     - new and replace
+     - ``ACCOUNT_ORDER_RATE`` (27)
+
+The session buckets of session *s* take their setting from session entry *s*.
+Every account uses the same setting, from the global entry, and keeps its own
+buckets. Settings are read from the limit tables in the record's epoch like
+every other limit, so a commit changes them exactly at its boundary.
+
+Which records use the buckets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An order record uses the buckets when it passes framing (codes 1 to 6) and is
+not a gate cancel. It uses the two buckets of its session and, when
+``account`` is below ``NUM_ACCOUNTS``, the two buckets of its account. It uses
+them whatever its type and whatever its decision. Execution reports, gate
+cancels and records rejected by framing do not use a bucket and fail no rate
+check.
+
+Records use the buckets in serialization order (see `The slot rule and
+latency`_). A record therefore sees the tokens as they stand after every
+record of an earlier slot, including whether each of those was accepted. This
+also holds for orders of one account that arrive in consecutive slots from
+different sessions.
+
+Token arithmetic
+~~~~~~~~~~~~~~~~
+
+A bucket holds a level in units of 1/65,536 of a token. Its setting is the pair
+(``refill``, ``burst``), both unsigned 16-bit. A bucket is full at a level of
+``burst`` times 65,536, and it refills by ``refill`` units every tick. The
+tick of cycle *c* is *c* divided by 256, rounded down, with *c* counted from
+cycle 0. A refill of 1 is therefore about 23.3 tokens per second, and the
+largest, 65,535, is just under one token per 256 cycles.
+
+Every bucket remembers its level, the tick of its last use and the setting of
+its last use. A record in slot S that uses a bucket with setting (*r*, *b*)
+from its epoch does the following, in this order:
+
+#. If (*r*, *b*) differs from the remembered setting, the level becomes
+   *b* times 65,536. Otherwise the level becomes the smaller of *b* times
+   65,536 and the level plus *r* times (tick of S minus the remembered tick).
+#. The bucket remembers the tick of S and (*r*, *b*).
+#. The check passes when *b* is 0 or the level is at least 65,536. Only new
+   orders and replaces are checked against the order buckets, but a cancel
+   still takes steps 1 and 2 in them.
+#. When *b* is not 0 the level drops by 65,536 if the record takes a token.
+   A message token is taken when the message check passes. An order token is
+   taken when the record is an accepted new order or replace.
+
+Every quantity in these steps is exact. The refill follows step 1 for any idle
+time, however long, so a bucket idle for longer than it takes to fill comes
+back full and never beyond full.
+
+Note that a record rejected for any reason except framing still takes the
+message tokens that it finds, including a record rejected by the other message
+bucket. A cancel takes no order token, and an order rejected for any reason
+takes none.
+
+After reset and on a change of setting
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``burst`` of 0 disables a bucket: it passes every record and is never
+charged. After reset every bucket has level 0, remembered tick 0 and the
+remembered setting (0, 0), and every limit entry is zero. Every bucket is
+therefore disabled and passes all traffic until you commit a nonzero
+``burst``.
+
+The first record judged with a new setting finds the bucket full at the new
+``burst`` (step 1). Because the setting is compared by value, a commit that
+leaves a bucket's setting unchanged leaves its level alone. A ``refill`` of 0
+with a nonzero ``burst`` gives a fixed allowance that only a change of setting
+restores.
+
+Near a commit boundary, records of one account from different sessions can
+reach its buckets in slot order with their epochs out of order, because a
+session whose slot comes later can hold a record that completed earlier. Each
+such change of setting refills the bucket as step 1 says.
+
 Epochs and reconfiguration
 --------------------------
 
@@ -694,11 +935,17 @@ replaces the staged version. Writing 2 to ``STAGE_CMD`` reads back into
 
 A write to ``COMMIT`` whose data handshake completes in cycle Tc increments the
 epoch for every record that completes at T >= Tc+8. Each order is judged by
-exactly one epoch, the one stamped at its completion, for every table. A commit
-never waits for traffic and traffic never waits for a commit. A staging write
-that arrives within 32 cycles after a commit boundary is held (``STAGE_STATUS``
-busy) until that window ends, because records in flight may still read the
-version it would overwrite.
+exactly one epoch, the one stamped at its completion, for every table. Traffic
+never waits for a commit, and a commit waits only for the audit stream (see
+`Audit stream`_).
+
+A staging write that has not yet written its table when a commit is written in
+cycle Tc, or that is started from Tc to Tc+39, waits (``STAGE_STATUS`` busy)
+until cycle Tc+40, the end of the 32 cycles after that commit's boundary. It
+then goes into the version for the epoch after that commit. The wait covers
+the cycles between the commit and its boundary too, because a write made there
+would land in the version that the new epoch is about to use, and records in
+flight may still read the version it would overwrite.
 
 An instrument entry is refused at staging (error 2) when ``tick_odd`` is not
 zero and any of these fails: ``tick_odd`` is odd, ``tick_odd`` times
@@ -772,13 +1019,13 @@ Each entry is 512 bits. Bits not listed are reserved and must be written as 0.
      - ``tick_odd``
    * - session
      - 63:0
-     - message and order rate settings (reserved for the rate buckets)
+     - Session rate settings, see `Rate buckets`_
    * - global
      - 31:0
      - ``max_reference_age`` in nanoseconds
    * - global
      - 95:32
-     - account rate settings (reserved for the rate buckets)
+     - Account rate settings, see `Rate buckets`_
 
 Instruments
 -----------
@@ -809,18 +1056,193 @@ stamp, modulo 2^64, so a backward step of ``ptp_time`` makes a price stale.
 Kill switch and mass cancel
 ---------------------------
 
-The kill switch is not implemented in this release, and its registers only
-store what you write. When it is, it will follow these rules. A kill written
-in cycle Tk governs every record that completes at T >= Tk+8: new orders and
-replaces of the target are rejected with ``KILLED`` while cancels are decided
-as usual. The gate then sends a cancel (``flags`` bit 0 set) on ``m_ord`` for
-every order of the target that was live at the boundary, in windows that no
-decision needs, paced by the session's ``SESSION_CANCEL_GAP``. The ownership
-summary is swept in 16 banks in parallel, so the sweep of the large build's
-65,536 handles takes 128 cycles wherever the live handles sit. 1,000 cancels on
-one session need 6,000 cycles of ``m_ord`` by themselves, so the mass-cancel
-target of 6,000 cycles can only be met when the target's orders are spread over
-two or more sessions.
+A kill stops new risk on a target and cancels the target's open orders at the
+venue. The target is every session (``KILL_GLOBAL``), one session
+(``KILL_SESSION``) or one account (``KILL_CMD`` with ``KILL_ACCOUNT``). A kill
+stays in force until you release it.
+
+Boundary
+~~~~~~~~
+
+A kill or a release whose register write completes in cycle Tk governs every
+record that completes at T >= Tk+8, the same rule as a commit, and Tk+8 is
+called its boundary. A kill and a commit written in the same cycle share the
+boundary, so a record is judged by both or by neither.
+
+Cancel on disconnect is a session kill made by the gate. When bit 0 of the
+session's ``SESSION_CONTROL`` is set, the first cycle in which ``link_up[s]``
+is sampled low after having been high is the kill's Tk. Bit *s* of
+``KILL_SESSION`` reads 1 from Tk+1 and you release the session by clearing it.
+A falling ``link_up`` of a session that is already killed does nothing, and
+rising ``link_up`` releases nothing.
+
+Decisions under a kill
+~~~~~~~~~~~~~~~~~~~~~~
+
+A new order or a replace that completes at or after the boundary of a kill in
+force is rejected with ``KILLED`` when the kill is global, names the record's
+session, or names the record's account. A lower reason code wins as usual. A
+cancel is decided as usual, so you can still cancel your own orders. A replace
+that completed before the boundary is decided as usual, and if it is accepted
+its order is still live at the boundary and receives a gate cancel.
+
+Gate cancels
+~~~~~~~~~~~~
+
+For every kill, the gate sends one gate cancel on ``m_ord`` of the order's
+session for every order of the target that is live at the boundary, that is,
+live after every record that completes before the boundary has taken effect.
+No other order receives one. The gate finds these orders by sweeping an
+ownership summary of every handle. The sweep starts at Tk+23, once every order
+accepted before the boundary has been written, and reads 512 handles a cycle,
+so it reads the large build's 65,536 handles in 128 cycles and the small
+build's 8,192 in 16 cycles. A block of 512 handles is held until each session's
+matches in it have entered that session's match buffer, one a cycle, so every
+further match of one session in the same block adds a cycle, and a full match
+buffer adds the cycles it stays full.
+
+Each gate cancel then travels down the pipeline in a slot of its session in
+which no order record is present and is checked at L against the order's state
+after every earlier record, like a client cancel, but by handle and generation.
+It is sent only when the order is still live, still has the generation that
+the sweep saw and has no cancel pending. An accepted gate cancel sets cancel
+pending exactly as an accepted client cancel does, so the venue's answer and
+any later fill or reject are handled as for a client cancel. Otherwise it is
+dropped without any output. It follows that:
+
+* an order that goes terminal after the boundary, or whose handle is given to
+  a new order, may or may not receive a gate cancel, depending on whether its
+  gate cancel reached L first,
+* an order that has a cancel pending (a client cancel or a gate cancel of an
+  earlier kill) when its gate cancel reaches L receives none,
+* two kills whose targets overlap never cancel an order twice,
+* a client cancel of an order after its gate cancel is rejected with
+  ``CANCEL_PENDING``.
+
+A gate cancel is an order record with these fields, taken from the order's
+state. Every other field is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``msg_type``
+     - 0x02
+   * - ``session``, ``side``, ``coid``, ``account``, ``instrument``
+     - Those of the order
+   * - ``price``, ``quantity``
+     - The order's current terms (a pending replace is not applied)
+   * - ``handle``, ``generation``
+     - The order's handle and generation
+   * - ``flags``
+     - 0x01
+
+Order and timing
+~~~~~~~~~~~~~~~~
+
+The gate cancels of one session leave in the order of the sweeps that found
+them and, within one sweep, in ascending handle order. Gate cancels of
+different sessions are independent. A gate cancel's first beat comes at least
+``SESSION_CANCEL_GAP`` cycles after the first beat of the previous gate cancel
+of its session. It never interrupts another record on ``m_ord``, and it starts
+only when no decision of the session is due within its six beats. A gate cancel
+therefore never delays a decision, and every client record keeps its latency of
+20 cycles. The exact cycle of each gate cancel is otherwise free. With
+``m_ord`` ready, the first beat of the *n*-th gate cancel that a kill sends on a
+session (counting from 1) comes no later than Tk + 320 + *n* times the
+session's ``SESSION_CANCEL_GAP``, as long as no other kill is in progress. At
+the fastest gap of 6, the gate cancels of one session can leave back to back,
+one record every 6 cycles.
+
+While a session has gate cancels waiting, its ``s_ord`` takes no new record,
+because a session with back-to-back accepted orders leaves no window on
+``m_ord``. ``s_ord_tready[s]`` is low in every cycle in which bit 8+*s* of
+``KILL_STATUS`` reads 1. The bit is set from the cycle after the sweep finds
+the session's first order of the kill. It clears in the cycle in which the
+session's last waiting gate cancel presents its first beat on ``m_ord``, or in
+the cycle after that gate cancel is dropped at L. The records already in
+flight still leave at T+20, so ``m_ord`` is free for gate cancels 20 cycles
+after ``tready`` drops. A session whose orders are not targeted is never held.
+One session's gate cancels therefore take at least ``SESSION_CANCEL_GAP``
+times their number, and 1,000 gate cancels on one session need at least 6,000
+cycles of ``m_ord`` by themselves.
+
+Status and the interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``KILL_STATUS`` bit 0 (busy) is set from Tk+1 of a kill until its sweep has
+read every handle and buffered every match. You can write a new kill while
+busy is set. Its kill and boundary take effect at once, and its sweep waits
+for the running sweep to end. A cancel on disconnect is handled the same way.
+Kills whose sweeps are waiting are swept together, starting when the running
+sweep ends or 23 cycles after the latest of their Tk, whichever is later.
+
+Two kinds of write are answered SLVERR and change nothing:
+
+* while busy is set, a release, that is, a write that clears a set bit of
+  ``KILL_GLOBAL`` or ``KILL_SESSION``, or a ``KILL_CMD`` write of 2, because a
+  release must never let a new order of its target into a sweep,
+* a ``KILL_CMD`` write of 1 from Tk+1 of an earlier account kill up to and
+  including the cycle in which that kill's sweep starts (Tk+23 at the
+  earliest), because only one account kill can wait for a sweep.
+
+A cancel on disconnect is never refused.
+
+``KILL_STATUS`` bit 1 (done) is cleared at Tk+1 of a kill. It is set one
+cycle after busy and every waiting bit are first all clear after the kill, and
+in that cycle bit 1 of ``IRQ_STATUS`` is set too. ``irq`` is high while that bit
+and bit 1 of ``IRQ_MASK`` are both set.
+
+Special cases
+~~~~~~~~~~~~~
+
+* A release governs records from its own boundary on. Orders accepted after
+  it are never cancelled by the kill it released. Gate cancels already found
+  by the sweep are still sent.
+* Writing 1 over 1 in ``KILL_GLOBAL`` or ``KILL_SESSION`` is not a new kill and
+  starts no sweep. A ``KILL_CMD`` kill of an account that is already killed is
+  a new kill and sweeps again, which sends gate cancels only to the account's
+  live orders that have no cancel pending.
+* A reset discards every kill, every release and every waiting gate cancel.
+  After reset no target is killed and every kill register reads 0, and a gate
+  cancel of a sweep that the reset interrupted never appears. The first access
+  after reset is handled as in `Clock and reset`_.
+
+Audit stream
+------------
+
+The gate writes an audit record (see `Audit record`_) for every decision,
+every gate cancel, every flagged execution report and every commit, and sends
+the records on ``m_aud`` in a single stream order. No record is ever dropped.
+
+At its ledger stage L a slot yields up to two records: first the record of its
+execution report if the report has an anomaly flag set, then the record of
+its order's decision or of its gate cancel. The records of successive slots
+follow in slot order, which is the serialization order of `The slot rule and
+latency`_.
+
+A commit written in cycle Tc yields one record. It is placed after the records
+of the first slot with L >= Tc that yields at most one record, where a cycle in
+which no slot reaches L counts as a slot that yields none. The slave does not
+accept another write to ``COMMIT`` until that record has been placed, so commit
+records follow in commit order and a commit write can wait a few cycles.
+
+Each beat of ``m_aud`` carries one or two records. Record 0 is in
+``tdata[511:0]`` and comes first in stream order, record 1 is in
+``tdata[1023:512]``. ``tkeep[63:0]`` is all ones on every beat.
+``tkeep[127:64]`` is all ones when the beat holds record 1, and otherwise it
+is zero and so is ``tdata[1023:512]``. ``tlast`` is high on every beat. Whether
+two records share a beat depends on timing, so you should read the stream as a
+sequence of records and use ``audit_sequence`` to detect a gap.
+
+The audit FIFO holds 128 records. In every cycle that follows a cycle in which
+it holds 80 or more, ``tready`` of every ``s_ord`` and ``s_exe`` is low, no
+write to ``COMMIT`` is accepted and no gate cancel starts. At most 32 records
+can still arrive once this hold is on, so the FIFO never overflows however
+long ``m_aud_tready`` stays low. With ``m_aud_tready`` high the FIFO drains
+two records a cycle, as fast as the pipeline can make them, so the hold is
+reached only while the sink stalls.
 
 Flow control
 ------------
@@ -830,7 +1252,9 @@ in these cases, in which ``tready`` drops:
 
 * during reset and the initialization sweep,
 * on a ``tlast`` beat fewer than 6 cycles after the stream's previous completion, and after a short record (see `Record framing`_),
-* on ``s_ord`` only, when the egress buffer of a stalled ``m_ord`` or ``m_rsp`` of the session already holds 3 or more decisions (each buffer holds 5 decisions, and at most 3 can still be in flight when ``tready`` drops).
+* on ``s_ord`` only, when the egress buffer of a stalled ``m_ord`` or ``m_rsp`` of the session already holds 3 or more decisions (each buffer holds 5 decisions, and at most 3 can still be in flight when ``tready`` drops),
+* on ``s_ord`` only, while its session has gate cancels waiting (see `Kill switch and mass cancel`_),
+* while the audit FIFO holds 80 or more records, which happens only while ``m_aud_tready`` is low (see `Audit stream`_).
 
 ``s_ref`` is backpressured while its table write waits for a free cycle.
 
@@ -893,12 +1317,12 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - 0 anomaly. A new anomaly in the cycle of the clearing write wins.
+     - 0 anomaly, 1 kill done. A new event in the cycle of the clearing write wins.
    * - 0x014
      - ``IRQ_MASK``
      - RW
      - 0
-     - 0 anomaly. ``irq`` is high while a status bit and its mask bit are both set.
+     - 0 anomaly, 1 kill done. ``irq`` is high while a status bit and its mask bit are both set.
    * - 0x018
      - ``SCRATCH``
      - RW
@@ -959,26 +1383,41 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - RO
      - 0
      - 0 busy, 6:4 result (0 success, 1 duplicate, 2 full, 3 not found, 4 bad index), 31:16 index found
-   * - 0x300-0x30C
-     - ``KILL_GLOBAL``, ``KILL_SESSION``, ``KILL_ACCOUNT``, ``KILL_CMD``
+   * - 0x300
+     - ``KILL_GLOBAL``
      - RW
      - 0
-     - Stored and read back. The kill switch is not implemented in this release.
+     - 0 every session killed
+   * - 0x304
+     - ``KILL_SESSION``
+     - RW
+     - 0
+     - Bit *s* session *s* killed, for *s* below ``NUM_SESSIONS``
+   * - 0x308
+     - ``KILL_ACCOUNT``
+     - RW
+     - 0
+     - 15:0 account for ``KILL_CMD``
+   * - 0x30C
+     - ``KILL_CMD``
+     - WO
+     -
+     - 1 kill the account in ``KILL_ACCOUNT``, 2 release it. An account not below ``NUM_ACCOUNTS`` is answered SLVERR
    * - 0x310
      - ``KILL_STATUS``
      - RO
      - 0
-     -
+     - 0 busy (sweep pending or running), 1 done, 8+\ *s* session *s* has gate cancels waiting
    * - 0x400 + 0x10 *s*
      - ``SESSION_CONTROL``
      - RW
      - 0
-     - 0 cancel on disconnect (stored only in this release)
+     - 0 cancel on disconnect
    * - 0x404 + 0x10 *s*
      - ``SESSION_CANCEL_GAP``
      - RW
      - 6
-     - 15:0 gate-cancel interval in cycles, values below 6 stored as 6 (stored only)
+     - 15:0 least interval between the first beats of two gate cancels, in cycles, values below 6 stored as 6
    * - 0x408 + 0x10 *s*
      - ``SESSION_ORDER_SEQ``
      - RO
@@ -993,7 +1432,7 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``READ_TABLE``
      - RW
      - 0
-     - 0 account ledger, 1 account-instrument ledger, 2 order state
+     - 0 account ledger, 1 account-instrument ledger, 2 order state, 3 per-account counters
    * - 0x504
      - ``READ_INDEX``
      - RW
@@ -1008,7 +1447,7 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``READ_CMD``
      - WO
      -
-     - 1 start
+     - 1 start, 2 start and clear (per-account counters only)
    * - 0x510
      - ``READ_STATUS``
      - RO
@@ -1106,3 +1545,59 @@ clears. Hit is 0 when the account is out of range or the pair has no entry.
    * - order state
      - 487:456
      - Q
+
+Per-account counters
+~~~~~~~~~~~~~~~~~~~~
+
+The gate counts, for every account below ``NUM_ACCOUNTS``, the order records
+decided and the execution reports received under that account number. A record
+is counted under its ``account`` field as received, a missing beat of a short
+record reading as zero, so malformed records are counted too. Each counter is
+32 bits wide and wraps. Counters are cleared by reset and by the
+initialization sweep.
+
+Read the counters with ``READ_TABLE`` = 3 and the account in ``READ_INDEX``.
+Writing 1 to ``READ_CMD`` reads them. Writing 2 reads them in the same way and
+clears them in the same step. The values returned count every record of
+earlier slots and the execution report of the readback's own slot, and after a
+clear the records of later slots count from zero, so an update that meets a
+clear is never lost or counted twice. Hit is 0 and the data zero when the
+account is out of range, and nothing is cleared then. A write of 2 to
+``READ_CMD`` with any other table is answered SLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Counter
+   * - 0
+     - Order records decided
+   * - 1
+     - Accepted
+   * - 2
+     - Rejected for framing (reasons 1 to 6)
+   * - 3
+     - Rejected with ``UNKNOWN_ACCOUNT`` (7)
+   * - 4
+     - Rejected by a rate limit (8, 9, 26 and 27)
+   * - 5
+     - Rejected with ``KILLED`` (10)
+   * - 6
+     - Rejected by the instrument and order checks (11 to 17)
+   * - 7
+     - Rejected by the static checks (18 to 25)
+   * - 8
+     - Rejected by an exposure limit (28 to 34)
+   * - 9
+     - Rejected for capacity (35 to 37)
+   * - 10
+     - Execution reports received
+   * - 11
+     - Fills (``EXEC_PARTIAL_FILL`` and ``EXEC_FILL`` reports that are not malformed)
+   * - 12
+     - Flagged reports (any anomaly flag set)
+   * - 13 to 15
+     - Zero
+
+Gate cancels and readbacks are not counted.

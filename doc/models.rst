@@ -156,6 +156,15 @@ and not as venue faults. ``EXEC_FILL`` and ``EXEC_PARTIAL_FILL`` are handled
 alike, and the gate never checks the type against the leaves. The kill sweep
 skips an order whose cancel is already pending.
 
+Each counterexample runs as a directed top-level test on the small build:
+``model_fill_during_replace`` (first row), ``model_cancel_rejected_after_fill``
+and ``model_replace_rejected_after_fill`` (second row),
+``model_fill_overtakes_replaced`` (third row) and ``model_generation_alias``
+(fourth row, with the next generation of the same handle instead of a wrap).
+The flagged cases of the paragraph above run as
+``model_answer_after_venue_cancel``, ``model_answer_after_reuse``,
+``model_fill_after_cancel`` and ``model_fill_after_reuse``.
+
 Slot pipeline model
 -------------------
 
@@ -306,3 +315,8 @@ undecided order lane of its own session, because a stream's records are 6
 cycles apart and the undecided slots are the two just ahead. Three epochs can
 be in flight at once with two commits pending. Two versions per entry suffice
 because staging waits while a commit is pending.
+
+The three counterexamples above run as top-level tests on both builds:
+``model_replace_fill_undecided`` (a fill one, two and three slots behind a
+replace), ``model_stage_before_boundary`` and ``model_hold_after_boundary``,
+each also with the suffix ``_large``.

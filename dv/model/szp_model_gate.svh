@@ -89,6 +89,12 @@ class szp_gate_model;
   int errors;
   string last_error;
 
+  // Kill switch, cancel on disconnect and gate cancels
+  szp_kill_model kill;
+
+  // Session and account rate buckets
+  szp_model_rate rate;
+
   function new(int num_sessions, int num_accounts, int num_instruments, int num_handles);
     this.num_sessions = num_sessions;
     this.num_accounts = num_accounts;
@@ -101,6 +107,8 @@ class szp_gate_model;
     global_limits = new();
     instruments = new();
     references = new();
+    kill = new(this, num_sessions, num_accounts);
+    rate = new();
     reset();
   endfunction
 
@@ -131,6 +139,17 @@ class szp_gate_model;
     fill_notional.delete();
     anomaly_count = 0;
     for (int kind = 0; kind < ANOMALY_W; kind++) anomaly_kinds[kind] = 0;
+    kill.reset();
+    rate.reset();
+  endfunction
+
+  // Rate settings of the record's session and the global entry in its epoch
+  function void rate_settings(szp_txn txn, output int values[8]);
+    logic [LIMIT_ENTRY_W-1:0] session_entry;
+    logic [LIMIT_ENTRY_W-1:0] global_entry;
+    void'(session_limits.lookup(txn.session, txn.epoch, session_entry));
+    void'(global_limits.lookup(0, txn.epoch, global_entry));
+    szp_model_rate::settings(session_entry, global_entry, values);
   endfunction
 
   function void error(string text);
@@ -186,9 +205,17 @@ class szp_gate_model;
     commit_cycles.push_back(cycle);
   endfunction
 
+  // Committed epoch, which counts a commit from its own write cycle
+  function u64_t committed_epoch(longint cycle);
+    u64_t epoch = epoch_base;
+    foreach (commit_cycles[position]) if (commit_cycles[position] <= cycle) epoch++;
+    return epoch;
+  endfunction
+
+  // A staged entry applies from the first commit after its command was written
   function void stage(logic [TABLE_SEL_W-1:0] table_select, int index,
                       logic [LIMIT_ENTRY_W-1:0] value, longint done_cycle);
-    u64_t tag = epoch_at(done_cycle) + 1;
+    u64_t tag = committed_epoch(done_cycle) + 1;
     case (table_select)
       TABLE_ACCOUNT: account_limits.stage(index, tag, value);
       TABLE_INSTRUMENT: instrument_limits.stage(index, tag, value);
@@ -424,6 +451,9 @@ class szp_gate_model;
     int options[$];
     bit is_new = rec.msg_type == TYPE_NEW;
     bit is_cancel = rec.msg_type == TYPE_CANCEL;
+    bit racing;
+    int rates[8];
+    int rate_reason;
     reasons.delete();
     if (txn.frame_reason != REASON_NONE) begin
       reasons.push_back(txn.frame_reason);
@@ -439,6 +469,20 @@ class szp_gate_model;
     limits.unpack(raw);
     if (!limits.enabled) begin
       reasons.push_back(REASON_UNKNOWN_ACCOUNT);
+      return;
+    end
+
+    // Message buckets
+    rate_settings(txn, rates);
+    rate_reason = rate.message_reason(txn.session, int'(rec.account), 1, txn.slot, rates);
+    if (rate_reason != REASON_NONE) begin
+      reasons.push_back(rate_reason);
+      return;
+    end
+
+    // Kill of every session, the record's session or its account
+    if (!is_cancel && kill.killed(txn.session, int'(rec.account), txn.done_cycle)) begin
+      reasons.push_back(REASON_KILLED);
       return;
     end
 
@@ -458,8 +502,13 @@ class szp_gate_model;
     end else if (!is_cancel && longint'(rec.quantity) <= target.filled) begin
       order_reason = REASON_QTY_BELOW_FILLED;
     end
+
+    // A gate cancel may have reached L first
+    racing = order_reason inside {REASON_NONE, REASON_REPLACE_PENDING, REASON_QTY_BELOW_FILLED} &&
+        !is_new && kill.gate_cancel_possible(target, txn.slot);
     if (is_cancel) begin
       reasons.push_back(order_reason);
+      if (racing) reasons.push_back(REASON_CANCEL_PENDING);
       return;
     end
 
@@ -481,6 +530,7 @@ class szp_gate_model;
         else add_unique(reasons, late_reason(txn, target, options[k]));
       end
     end
+    if (racing) add_unique(reasons, REASON_CANCEL_PENDING);
   endfunction
 
   // Exposure and capacity, which depend only on the ledgers
@@ -489,6 +539,13 @@ class szp_gate_model;
     wide_t reserve_delta;
     wide_t qty_delta;
     int reason;
+    int rates[8];
+
+    // Order buckets
+    rate_settings(txn, rates);
+    reason = rate.order_reason(txn.session, int'(rec.account), 1, txn.slot, rates);
+    if (reason != REASON_NONE) return reason;
+
     if (rec.msg_type == TYPE_NEW) begin
       reserve_delta = magnitude_of(rec.price) * wide_t'(rec.quantity);
       qty_delta = wide_t'(rec.quantity);
@@ -543,10 +600,19 @@ class szp_gate_model;
     wide_t notional_before;
     wide_t quantity_before;
     int handle;
+    int rates[8];
     reason_count[reason]++;
+
+    // Every framed record draws on its buckets, whatever its decision
+    if (txn.frame_reason == REASON_NONE) begin
+      rate_settings(txn, rates);
+      rate.charge(txn.session, int'(rec.account), rec.account < num_accounts, txn.slot, rates,
+                  reason == REASON_NONE && rec.msg_type != TYPE_CANCEL);
+    end
     if (reason != REASON_NONE) begin
       rejected_count++;
       if (txn.frame_reason != REASON_NONE || rec.msg_type == TYPE_NEW) return null;
+      if (reason == REASON_CANCEL_PENDING) kill.consume(live_order(txn.session, rec.coid), txn.slot);
       return live_order(txn.session, rec.coid);
     end
     accepted_count++;
@@ -587,6 +653,7 @@ class szp_gate_model;
         order = live_order(txn.session, rec.coid);
         order.cancel_pending = 1;
         order.cancel_slot = txn.slot;
+        kill.order_touched(order);
       end
       default: begin
         order = live_order(txn.session, rec.coid);
@@ -634,6 +701,7 @@ class szp_gate_model;
     free_handles.push_back(order.handle);
     free_slots.push_back(slot);
     live_count--;
+    kill.order_touched(order);
   endfunction
 
   // Find or allocate a positions entry, or null when none is free

@@ -16,10 +16,13 @@ package szp_model_pkg;
   typedef enum int {
     KIND_ORDER,
     KIND_EXEC,
-    KIND_REF
+    KIND_REF,
+    KIND_GATE_CANCEL
   } kind_e;
 
   `include "szp_model_txn.svh"
   `include "szp_model_limits.svh"
+  `include "szp_model_kill.svh"
+  `include "szp_model_rate.svh"
   `include "szp_model_gate.svh"
 endpackage

@@ -33,6 +33,8 @@ class szp_tb_env;
   szp_txn decided[MAX_SESSIONS][u64_t];
   szp_txn last_report[MAX_SESSIONS];
   int active_sessions;
+  int audit_stall_percent;
+  int audit_stall_left;
 
   // Register fields of this release
   localparam int STATUS_BUSY = 0;
@@ -86,6 +88,8 @@ class szp_tb_env;
   endfunction
 
   task start();
+    if ($test$plusargs("check_audit")) board.audit = new(model.ptp_base);
+    if (!$value$plusargs("audit_stall=%d", audit_stall_percent)) audit_stall_percent = 0;
     misc.rst <= 1;
     misc.link_up <= '1;
     misc.audit_tready <= 1;
@@ -120,10 +124,35 @@ class szp_tb_env;
         if (cycle % 10000 == 0) venues[session].prune(cycle);
       end
       board.step(cycle);
+      if (board.audit != null) audit_step();
       watchdog();
-      misc.audit_tready <= $urandom_range(3) != 0;
+      misc.audit_tready <= audit_ready();
     end
   endtask
+
+  // Check the audit stream, and let the inputs stall while the audit FIFO can be at its high water
+  function void audit_step();
+    board.audit.step(cycle);
+    if (board.audit.occupancy_bound(cycle) < board.audit.high_water) return;
+    for (int session = 0; session < num_sessions; session++) begin
+      if (order_inputs[session].stall_allowed_until < cycle + 2)
+        order_inputs[session].stall_allowed_until = cycle + 2;
+      if (exec_inputs[session].stall_allowed_until < cycle + 2)
+        exec_inputs[session].stall_allowed_until = cycle + 2;
+    end
+  endfunction
+
+  // Audit sink stalls of 50 to 600 cycles. The +audit_stall value is the chance, in thousandths,
+  // that a stall starts in a ready cycle.
+  function bit audit_ready();
+    if (audit_stall_percent == 0) return $urandom_range(3) != 0;
+    if (audit_stall_left > 0) begin
+      audit_stall_left--;
+      return 0;
+    end
+    if ($urandom_range(999) < audit_stall_percent) audit_stall_left = $urandom_range(600, 50);
+    return audit_stall_left == 0;
+  endfunction
 
   function void sample_all();
     for (int session = 0; session < num_sessions; session++) begin
@@ -137,8 +166,6 @@ class szp_tb_env;
       end
     end
     reference_input.sample(cycle);
-    if (!misc.rst && misc.audit_tvalid)
-      szp_tb_log::error($sformatf("m_aud_tvalid high at cycle %0d", cycle));
     if (misc.rst) return;
 
     // Inputs first, in completion order, then decisions
@@ -164,6 +191,13 @@ class szp_tb_env;
       longint first = sink.firsts.pop_front();
       longint last = sink.lasts.pop_front();
       order_rec_t rec = image;
+
+      // Gate cancels answer no record, and the venue treats them as client cancels
+      if (!reject_port && rec.flags[FLAG_GATE_CANCEL]) begin
+        board.insert_serial(model.kill.observed(session, image, first, last));
+        venues[session].forwarded(rec, cycle);
+        continue;
+      end
       decided[session][rec.seq_num] = board.decision(session, reject_port, image, first, last);
       if (!reject_port) venues[session].forwarded(rec, cycle);
     end
@@ -258,6 +292,7 @@ class szp_tb_env;
     if (data_cycle >= 0) begin
       model.commit(data_cycle);
       last_commit = data_cycle;
+      if (board.audit != null) board.audit.expect_commit(data_cycle, model.committed_epoch(data_cycle));
     end
   endtask
 
@@ -752,6 +787,7 @@ class szp_tb_env;
     if (finished) return;
     finished = 1;
     board.report_latency();
+    if (board.audit != null) board.audit.finish();
     $display(
         "orders %0d (accepted %0d, rejected %0d), reports %0d, anomalies %0d, free outcomes %0d",
         board.orders_done, model.accepted_count, model.rejected_count, board.reports_done,

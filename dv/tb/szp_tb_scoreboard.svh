@@ -1,5 +1,7 @@
 // Scoreboard around the reference model
 
+`include "szp_tb_audit_monitor.svh"
+
 class szp_tb_scoreboard;
   szp_gate_model model;
   int num_sessions;
@@ -29,6 +31,32 @@ class szp_tb_scoreboard;
   int reason_seen[int];
   bit trace;
 
+  // Per-account counter words
+  localparam int COUNTER_WORDS = 16;
+  localparam int COUNT_DECIDED = 0;
+  localparam int COUNT_ACCEPTED = 1;
+  localparam int COUNT_REJECT_FRAMING = 2;
+  localparam int COUNT_REJECT_ACCOUNT = 3;
+  localparam int COUNT_REJECT_RATE = 4;
+  localparam int COUNT_REJECT_KILLED = 5;
+  localparam int COUNT_REJECT_ORDER = 6;
+  localparam int COUNT_REJECT_STATIC = 7;
+  localparam int COUNT_REJECT_EXPOSURE = 8;
+  localparam int COUNT_REJECT_CAPACITY = 9;
+  localparam int COUNT_REPORTS = 10;
+  localparam int COUNT_FILLS = 11;
+  localparam int COUNT_FLAGGED = 12;
+
+  // Cycles a record waits past its slot, so that a gate cancel seen on m_ord can still be placed
+  // ahead of it
+  int hold;
+
+  // Per-account counters as the model decided, by account and word
+  int unsigned account_counts[int][COUNTER_WORDS];
+
+  // Audit stream check, only with +check_audit
+  szp_tb_audit_monitor audit;
+
   function new(szp_gate_model model, int num_sessions);
     this.model = model;
     this.num_sessions = num_sessions;
@@ -41,7 +69,9 @@ class szp_tb_scoreboard;
 
   function void reset();
     serial.delete();
+    account_counts.delete();
     references_dropped = 0;
+    if (audit != null) audit.reset();
     for (int session = 0; session < MAX_SESSIONS; session++) begin
       waiting[session].delete();
       last_out[session] = -1000;
@@ -73,6 +103,7 @@ class szp_tb_scoreboard;
     txn.frame_reason = model.frame(txn);
     txn.epoch = model.epoch_at(txn.done_cycle);
     txn.slot = model.slot_of(txn.done_cycle, txn.session);
+    if (audit != null) audit.note_input(txn);
     if (txn.kind == KIND_ORDER) waiting[txn.session].push_back(txn);
     insert_serial(txn);
   endfunction
@@ -85,7 +116,7 @@ class szp_tb_scoreboard;
   endfunction
 
   static function longint serial_key(szp_txn txn);
-    return txn.slot * 2 + (txn.kind == KIND_ORDER ? 1 : 0);
+    return txn.slot * 2 + (txn.kind == KIND_EXEC ? 0 : 1);
   endfunction
 
   function void take_reference(szp_txn txn);
@@ -173,12 +204,16 @@ class szp_tb_scoreboard;
 
   // Apply every record whose turn has come
   function void step(longint cycle);
+    szp_gate_cancel_txn gate_cancel;
+    if (model.kill.armed()) model.kill.settle(cycle, serial);
     while (serial.size() > 0) begin
       szp_txn head = serial[0];
-      if (head.slot > cycle) break;
+      if (head.slot + hold > cycle) break;
       if (head.kind == KIND_ORDER && !head.decided) break;
+      if (model.kill.armed()) model.kill.settle(cycle, serial);
       void'(serial.pop_front());
       if (head.kind == KIND_ORDER) process_order(head);
+      else if ($cast(gate_cancel, head)) model.kill.apply(gate_cancel);
       else process_report(head);
       head.processed = 1;
       if (++since_invariant >= invariant_period) begin
@@ -191,6 +226,8 @@ class szp_tb_scoreboard;
   function void process_report(szp_txn txn);
     szp_exec_result result = model.apply_exec(txn);
     reports_done++;
+    count_report(txn, result.anomaly);
+    if (audit != null) audit.expect_report(txn, result.anomaly, model.epoch_at(txn.slot + 10));
     if (trace) $display("report: %s -> anomaly %02h", txn.describe(), result.anomaly);
   endfunction
 
@@ -267,7 +304,39 @@ class szp_tb_scoreboard;
       szp_tb_log::error(
           $sformatf("%s: decision fields differ: %s", txn.describe(), field_diff(expected, out)));
     end
+    if (audit != null) audit.expect_decision(txn, expected, txn.on_reject_port);
+    count_order(in.account, applied);
     void'(model.apply_order(txn, applied));
+  endfunction
+
+  function void count_order(int account, int reason);
+    int word;
+    if (account >= model.num_accounts) return;
+    if (!account_counts.exists(account)) account_counts[account] = '{default: 0};
+    account_counts[account][COUNT_DECIDED]++;
+    if (reason == REASON_NONE) word = COUNT_ACCEPTED;
+    else if (reason <= REASON_BAD_FIELD) word = COUNT_REJECT_FRAMING;
+    else if (reason == REASON_UNKNOWN_ACCOUNT) word = COUNT_REJECT_ACCOUNT;
+    else if (reason inside {REASON_SESSION_MSG_RATE, REASON_ACCOUNT_MSG_RATE,
+                            REASON_SESSION_ORDER_RATE, REASON_ACCOUNT_ORDER_RATE})
+      word = COUNT_REJECT_RATE;
+    else if (reason == REASON_KILLED) word = COUNT_REJECT_KILLED;
+    else if (reason <= REASON_QTY_BELOW_FILLED) word = COUNT_REJECT_ORDER;
+    else if (reason <= REASON_MAX_NOTIONAL) word = COUNT_REJECT_STATIC;
+    else if (reason <= REASON_POSITION_SHORT_LIMIT) word = COUNT_REJECT_EXPOSURE;
+    else word = COUNT_REJECT_CAPACITY;
+    account_counts[account][word]++;
+  endfunction
+
+  function void count_report(szp_txn txn, logic [ANOMALY_W-1:0] anomaly);
+    exec_rec_t report = txn.exec();
+    int account = int'(report.account);
+    if (account >= model.num_accounts) return;
+    if (!account_counts.exists(account)) account_counts[account] = '{default: 0};
+    account_counts[account][COUNT_REPORTS]++;
+    if (txn.frame_reason == REASON_NONE && report.msg_type inside {EXEC_PARTIAL_FILL, EXEC_FILL})
+      account_counts[account][COUNT_FILLS]++;
+    if (anomaly != 0) account_counts[account][COUNT_FLAGGED]++;
   endfunction
 
   // Whether the model can follow a decision the design took

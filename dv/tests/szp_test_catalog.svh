@@ -94,6 +94,86 @@ class szp_test_catalog;
         szp_test_register_access test = new(env);
         return test;
       end
+      "throughput": begin
+        szp_test_throughput test = new(env);
+        return test;
+      end
+      "commit_fourth_beat": begin
+        szp_test_commit_fourth_beat test = new(env);
+        return test;
+      end
+      "duplicate_coid": begin
+        szp_test_duplicate_coid test = new(env);
+        return test;
+      end
+      "table_capacity": begin
+        szp_test_table_capacity test = new(env);
+        return test;
+      end
+      "model_fill_during_replace", "model_cancel_rejected_after_fill",
+          "model_replace_rejected_after_fill", "model_fill_overtakes_replaced",
+          "model_generation_alias", "model_answer_after_venue_cancel", "model_answer_after_reuse",
+          "model_fill_after_cancel", "model_fill_after_reuse", "model_replace_fill_undecided",
+          "model_stage_before_boundary", "model_hold_after_boundary": begin
+        szp_test_counterexample test = new(env, scenario);
+        return test;
+      end
+      "mass_cancel_spread", "mass_cancel_single": begin
+        szp_test_mass_cancel test = new(env, scenario == "mass_cancel_spread");
+        return test;
+      end
+      "kill_boundary": begin
+        szp_test_kill_boundary test = new(env);
+        return test;
+      end
+      "kill_commit": begin
+        szp_test_kill_commit test = new(env);
+        return test;
+      end
+      "kill_global": begin
+        szp_test_kill_global test = new(env);
+        return test;
+      end
+      "kill_account": begin
+        szp_test_kill_account test = new(env);
+        return test;
+      end
+      "kill_release": begin
+        szp_test_kill_release test = new(env);
+        return test;
+      end
+      "kill_fill_after_cancel": begin
+        szp_test_kill_fill_after_cancel test = new(env);
+        return test;
+      end
+      "kill_reset": begin
+        szp_test_kill_reset test = new(env);
+        return test;
+      end
+      "kill_disconnect": begin
+        szp_test_kill_disconnect test = new(env);
+        return test;
+      end
+      "rate_limits": begin
+        szp_test_rate_limits test = new(env);
+        return test;
+      end
+      "rate_refill_wrap": begin
+        szp_test_rate_refill_wrap test = new(env);
+        return test;
+      end
+      "rate_four_sessions": begin
+        szp_test_rate_four_sessions test = new(env);
+        return test;
+      end
+      "rate_commit": begin
+        szp_test_rate_commit test = new(env);
+        return test;
+      end
+      "counters_readback": begin
+        szp_test_counters_readback test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

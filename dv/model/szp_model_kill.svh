@@ -1,0 +1,495 @@
+// Kill switch and mass cancel model
+
+typedef class szp_gate_model;
+typedef class szp_model_order;
+
+typedef enum int {
+  KILL_GLOBAL,
+  KILL_SESSION,
+  KILL_ACCOUNT
+} kill_target_e;
+
+// One kill or release as it took effect
+class szp_kill_event;
+  int id;
+  kill_target_e target;
+  int value;
+  bit on;
+  longint write_cycle;
+  longint boundary;
+
+  // Gate cancels sent for this kill, per session
+  int sent[MAX_SESSIONS];
+  int last_handle[MAX_SESSIONS];
+  longint first_beat[MAX_SESSIONS];
+  longint last_beat[MAX_SESSIONS];
+  int found[MAX_SESSIONS];
+  bit taken[MAX_SESSIONS];
+  bit overlapped;
+
+  function string describe();
+    string name;
+    string action = "kill";
+    case (target)
+      KILL_GLOBAL: name = "global";
+      KILL_SESSION: name = $sformatf("session %0d", value);
+      default: name = $sformatf("account %0d", value);
+    endcase
+    if (!on) action = "release";
+    return $sformatf("%s %s #%0d at Tk=%0d", action, name, id, write_cycle);
+  endfunction
+endclass
+
+// An order live at a kill's boundary
+class szp_kill_candidate;
+  szp_kill_event kill;
+  int handle;
+  int generation;
+  int session;
+  bit sent;
+  bit excused;
+  bit consumed;
+endclass
+
+// A gate cancel seen on m_ord, placed in the serialization order
+class szp_gate_cancel_txn extends szp_txn;
+  longint first_beat;
+  longint last_beat;
+
+  function new(int session, int id);
+    super.new(KIND_GATE_CANCEL, session, id);
+  endfunction
+endclass
+
+class szp_kill_model;
+  szp_gate_model model;
+  int num_sessions;
+  int num_accounts;
+
+  // Register state as written
+  bit global_on;
+  bit session_on[MAX_SESSIONS];
+  bit account_on[int];
+  bit cancel_on_disconnect[MAX_SESSIONS];
+  int cancel_gap[MAX_SESSIONS];
+
+  // Kills and releases in write order, and the boundaries that decide KILLED
+  szp_kill_event events[$];
+  szp_kill_event global_events[$];
+  szp_kill_event session_events[MAX_SESSIONS][$];
+  szp_kill_event account_events[int][$];
+
+  // Orders live at a boundary, by handle
+  szp_kill_candidate candidates[int][$];
+  int candidate_count;
+  int cancels_seen;
+  int cancels_dropped;
+  int next_id;
+  int next_txn;
+  longint last_first_beat[MAX_SESSIONS];
+
+  function new(szp_gate_model model, int num_sessions, int num_accounts);
+    this.model = model;
+    this.num_sessions = num_sessions;
+    this.num_accounts = num_accounts;
+    reset();
+  endfunction
+
+  function void reset();
+    global_on = 0;
+    account_on.delete();
+    for (int session = 0; session < MAX_SESSIONS; session++) begin
+      session_on[session] = 0;
+      cancel_on_disconnect[session] = 0;
+      cancel_gap[session] = 6;
+      last_first_beat[session] = -1000;
+      session_events[session].delete();
+    end
+    events.delete();
+    global_events.delete();
+    account_events.delete();
+    candidates.delete();
+    candidate_count = 0;
+    cancels_seen = 0;
+    cancels_dropped = 0;
+  endfunction
+
+  function bit armed();
+    return events.size() != 0;
+  endfunction
+
+  // Register writes
+  function void write_global(bit on, longint cycle);
+    if (on != global_on) add_event(KILL_GLOBAL, 0, on, cycle);
+    global_on = on;
+  endfunction
+
+  function void write_sessions(logic [31:0] mask, longint cycle);
+    for (int session = 0; session < num_sessions; session++) begin
+      if (mask[session] != session_on[session])
+        add_event(KILL_SESSION, session, mask[session], cycle);
+      session_on[session] = mask[session];
+    end
+  endfunction
+
+  function void write_account(int account, bit on, longint cycle);
+    bit was_on = account_on.exists(account) && account_on[account];
+    if (on != was_on) add_event(KILL_ACCOUNT, account, on, cycle);
+    account_on[account] = on;
+  endfunction
+
+  function void write_control(int session, logic [31:0] value);
+    cancel_on_disconnect[session] = value[0];
+  endfunction
+
+  function void write_gap(int session, logic [31:0] value);
+    cancel_gap[session] = value[15:0] < 6 ? 6 : int'(value[15:0]);
+  endfunction
+
+  // A falling link_up acts as a session kill when its session is not killed yet
+  function void link_down(int session, longint cycle);
+    if (!cancel_on_disconnect[session] || session_on[session]) return;
+    session_on[session] = 1;
+    add_event(KILL_SESSION, session, 1, cycle);
+  endfunction
+
+  function void add_event(kill_target_e target, int value, bit on, longint cycle);
+    szp_kill_event kill = new();
+    kill.id = next_id++;
+    kill.target = target;
+    kill.value = value;
+    kill.on = on;
+    kill.write_cycle = cycle;
+    kill.boundary = cycle + longint'(KILL_DELAY);
+    for (int session = 0; session < MAX_SESSIONS; session++) begin
+      kill.sent[session] = 0;
+      kill.last_handle[session] = -1;
+      kill.first_beat[session] = -1;
+      kill.last_beat[session] = -1;
+      kill.found[session] = 0;
+      kill.taken[session] = !on || session >= num_sessions ||
+          (target == KILL_SESSION && session != value);
+    end
+
+    // Drop the deadline of every kill that runs alongside another
+    if (on) begin
+      foreach (events[k]) begin
+        if (events[k].on && in_progress(events[k], cycle)) begin
+          events[k].overlapped = 1;
+          kill.overlapped = 1;
+        end
+      end
+    end
+
+    events.push_back(kill);
+    case (target)
+      KILL_GLOBAL: global_events.push_back(kill);
+      KILL_SESSION: session_events[value].push_back(kill);
+      default: account_events[value].push_back(kill);
+    endcase
+    $display("kill model: %s, boundary %0d", kill.describe(), kill.boundary);
+  endfunction
+
+  // A kill is in progress while its sweep may run, the large build's 128 cycles from Tk+23, and
+  // until every order it found has its gate cancel or has been excused
+  function bit in_progress(szp_kill_event kill, longint cycle);
+    if (cycle <= kill.write_cycle + 23 + 128) return 1;
+    for (int session = 0; session < num_sessions; session++) if (!kill.taken[session]) return 1;
+    foreach (candidates[handle]) begin
+      foreach (candidates[handle][k]) begin
+        szp_kill_candidate candidate = candidates[handle][k];
+        if (candidate.kill == kill && !candidate.sent && !candidate.consumed && !candidate.excused)
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Whether the last event of a target before T leaves it killed
+  static function bit in_force(szp_kill_event history[$], longint done_cycle);
+    bit on = 0;
+    foreach (history[k]) if (history[k].boundary <= done_cycle) on = history[k].on;
+    return on;
+  endfunction
+
+  function bit killed(int session, int account, longint done_cycle);
+    if (in_force(global_events, done_cycle)) return 1;
+    if (in_force(session_events[session], done_cycle)) return 1;
+    if (account_events.exists(account) && in_force(account_events[account], done_cycle)) return 1;
+    return 0;
+  endfunction
+
+  function bit targets(szp_kill_event kill, szp_model_order order);
+    case (kill.target)
+      KILL_GLOBAL: return 1;
+      KILL_SESSION: return order.session == kill.value;
+      default: return order.account == kill.value;
+    endcase
+  endfunction
+
+  // Take the orders live at each boundary once every earlier record of the session has taken
+  // effect. Records of one session take effect in completion order, so the first one at or after
+  // the boundary marks the point.
+  function void settle(longint cycle, ref szp_txn serial[$]);
+    foreach (events[k]) begin
+      szp_kill_event kill = events[k];
+      if (cycle < kill.boundary) continue;
+      for (int session = 0; session < num_sessions; session++) begin
+        bit earlier = 0;
+        if (kill.taken[session]) continue;
+        foreach (serial[position]) begin
+          if (serial[position].kind != KIND_GATE_CANCEL && serial[position].session == session &&
+              serial[position].done_cycle < kill.boundary) begin
+            earlier = 1;
+            break;
+          end
+        end
+        if (!earlier) take_candidates(kill, session);
+      end
+    end
+  endfunction
+
+  function void take_candidates(szp_kill_event kill, int session);
+    kill.taken[session] = 1;
+    foreach (model.orders[handle]) begin
+      szp_model_order order = model.orders[handle];
+      szp_kill_candidate candidate;
+      if (!order.live || order.session != session || !targets(kill, order)) continue;
+      candidate = new();
+      candidate.kill = kill;
+      candidate.handle = handle;
+      candidate.generation = order.generation;
+      candidate.session = session;
+      candidate.excused = order.cancel_pending;
+      candidates[handle].push_back(candidate);
+      kill.found[session]++;
+      candidate_count++;
+    end
+    if (kill.found[session] > 0) begin
+      $display("kill model: %0d orders of session %0d live at the boundary of %s",
+               kill.found[session], session, kill.describe());
+    end
+  endfunction
+
+  // The candidate a gate cancel or a racing record stands for, oldest kill first
+  function szp_kill_candidate open_candidate(int handle, int generation);
+    if (!candidates.exists(handle)) return null;
+    foreach (candidates[handle][k]) begin
+      szp_kill_candidate candidate = candidates[handle][k];
+      if (candidate.generation == generation && !candidate.sent && !candidate.consumed &&
+          !candidate.excused) begin
+        return candidate;
+      end
+    end
+    return null;
+  endfunction
+
+  // A record in this slot may meet a gate cancel that reached L before it
+  function bit gate_cancel_possible(szp_model_order order, longint slot);
+    szp_kill_candidate candidate;
+    if (order == null || order.cancel_pending) return 0;
+    candidate = open_candidate(order.handle, order.generation);
+    return candidate != null && slot > candidate.kill.write_cycle + 23;
+  endfunction
+
+  // A client record saw CANCEL_PENDING where the model had none, so the gate cancel came first
+  function void consume(szp_model_order order, longint slot);
+    szp_kill_candidate candidate;
+    if (order == null || order.cancel_pending) return;
+    candidate = open_candidate(order.handle, order.generation);
+    if (candidate == null) begin
+      model.error($sformatf(
+                  "handle %0d: CANCEL_PENDING with no cancel pending and no gate cancel due",
+                  order.handle));
+      return;
+    end
+    candidate.consumed = 1;
+    order.cancel_pending = 1;
+    order.cancel_slot = slot - 1;
+  endfunction
+
+  // A client cancel accepted or the order closed, so its gate cancel may be dropped
+  function void order_touched(szp_model_order order);
+    if (!candidates.exists(order.handle)) return;
+    foreach (candidates[order.handle][k]) begin
+      szp_kill_candidate candidate = candidates[order.handle][k];
+      if (candidate.generation == order.generation && !candidate.sent && !candidate.consumed &&
+          !candidate.excused) begin
+        candidate.excused = 1;
+        cancels_dropped++;
+      end
+    end
+  endfunction
+
+  // A gate cancel on m_ord, placed in the latest slot of its session that can precede it
+  function szp_gate_cancel_txn observed(int session, logic [RECORD_W-1:0] image, longint first,
+                                        longint last);
+    szp_gate_cancel_txn txn = new(session, next_txn++);
+    longint slot = first - 2;
+    while (slot % num_sessions != session) slot--;
+    txn.image = image;
+    txn.slot = slot;
+    txn.done_cycle = slot - 1;
+    txn.first_beat = first;
+    txn.last_beat = last;
+    txn.decided = 1;
+    return txn;
+  endfunction
+
+  // Check a gate cancel against the order state at its serialization point and apply it
+  function void apply(szp_gate_cancel_txn txn);
+    order_rec_t out = txn.order();
+    order_rec_t expected = '0;
+    szp_model_order order = model.orders.exists(out.handle) ? model.orders[out.handle] : null;
+    szp_kill_candidate candidate = null;
+    szp_kill_event kill;
+    int session = txn.session;
+    cancels_seen++;
+    if (candidates.exists(out.handle)) begin
+      foreach (candidates[out.handle][k]) begin
+        szp_kill_candidate item = candidates[out.handle][k];
+        if (item.generation == out.generation && !item.sent && candidate == null) candidate = item;
+      end
+    end
+    if (candidate == null) begin
+      model.error($sformatf(
+                  "gate cancel on session %0d for handle %0d generation %0d at cycle %0d: no kill found it live at its boundary",
+                  session, out.handle, out.generation, txn.first_beat));
+      return;
+    end
+    kill = candidate.kill;
+    candidate.sent = 1;
+
+    // Later kills that found the same order see it cancel pending and drop theirs
+    foreach (candidates[out.handle][k]) begin
+      szp_kill_candidate item = candidates[out.handle][k];
+      if (item != candidate && item.generation == out.generation && !item.sent &&
+          !item.consumed && !item.excused) begin
+        item.excused = 1;
+        cancels_dropped++;
+      end
+    end
+    if (candidate.session != session) begin
+      model.error($sformatf("gate cancel for handle %0d on session %0d, the order is on session %0d",
+                            out.handle, session, candidate.session));
+    end
+
+    // Order state at L
+    if (candidate.consumed) begin
+      // The model already applied it when a client record saw CANCEL_PENDING
+    end else if (order == null || !order.live || order.generation != int'(out.generation)) begin
+      model.error($sformatf("gate cancel for handle %0d generation %0d, which is not live at L",
+                            out.handle, out.generation));
+    end else if (order.cancel_pending) begin
+      model.error($sformatf(
+                  "gate cancel for handle %0d, which already has a cancel pending", out.handle));
+    end else begin
+      order.cancel_pending = 1;
+      order.cancel_slot = txn.slot;
+    end
+
+    // Record content from the order state
+    if (order != null) begin
+      expected.msg_type = TYPE_CANCEL;
+      expected.session = 8'(order.session);
+      expected.side = order.sell ? SIDE_SELL : SIDE_BUY;
+      expected.coid = order.coid;
+      expected.account = 16'(order.account);
+      expected.instrument = order.instrument[31:0];
+      expected.price = order.price;
+      expected.quantity = 32'(order.quantity);
+      expected.handle = HANDLE_W'(order.handle);
+      expected.generation = GEN_W'(order.generation);
+      expected.flags = 8'h01;
+      if (out !== expected) begin
+        model.error($sformatf(
+                    "gate cancel for handle %0d at cycle %0d differs from the order state: %s",
+                    out.handle, txn.first_beat, fields_differ(expected, out)));
+      end
+    end
+
+    // Order, spacing and deadline within the session
+    if (txn.first_beat - last_first_beat[session] < cancel_gap[session]) begin
+      model.error($sformatf("gate cancels on session %0d start %0d cycles apart, the gap is %0d",
+                            session, txn.first_beat - last_first_beat[session], cancel_gap[session]));
+    end
+    last_first_beat[session] = txn.first_beat;
+    if (kill.sent[session] > 0 && int'(out.handle) <= kill.last_handle[session]) begin
+      model.error($sformatf("gate cancel for handle %0d after handle %0d in the same sweep",
+                            out.handle, kill.last_handle[session]));
+    end
+    if (txn.first_beat <= kill.write_cycle + 23 + LEDGER_STAGE) begin
+      model.error($sformatf("gate cancel for handle %0d starts at Tk+%0d, before its sweep can reach L",
+                            out.handle, txn.first_beat - kill.write_cycle));
+    end
+    kill.sent[session]++;
+    kill.last_handle[session] = int'(out.handle);
+    if (kill.first_beat[session] < 0) kill.first_beat[session] = txn.first_beat;
+    kill.last_beat[session] = txn.last_beat;
+    if (!kill.overlapped && txn.first_beat >
+        kill.write_cycle + 320 + longint'(kill.sent[session]) * cancel_gap[session]) begin
+      model.error($sformatf(
+                  "gate cancel %0d of %s on session %0d starts at Tk+%0d, later than Tk+320+%0d*%0d",
+                  kill.sent[session], kill.describe(), session,
+                  txn.first_beat - kill.write_cycle, kill.sent[session], cancel_gap[session]));
+    end
+  endfunction
+
+  static function string fields_differ(order_rec_t expected, order_rec_t out);
+    string text = "";
+    if (expected.msg_type != out.msg_type)
+      text = {text, $sformatf(" type %02h/%02h", expected.msg_type, out.msg_type)};
+    if (expected.session != out.session)
+      text = {text, $sformatf(" session %0d/%0d", expected.session, out.session)};
+    if (expected.side != out.side) text = {text, $sformatf(" side %0d/%0d", expected.side, out.side)};
+    if (expected.coid != out.coid) text = {text, $sformatf(" coid %0d/%0d", expected.coid, out.coid)};
+    if (expected.price != out.price)
+      text = {text, $sformatf(" price %0d/%0d", $signed(expected.price), $signed(out.price))};
+    if (expected.quantity != out.quantity)
+      text = {text, $sformatf(" quantity %0d/%0d", expected.quantity, out.quantity)};
+    if (expected.account != out.account)
+      text = {text, $sformatf(" account %0d/%0d", expected.account, out.account)};
+    if (expected.instrument != out.instrument)
+      text = {text, $sformatf(" instrument %0d/%0d", expected.instrument, out.instrument)};
+    if (expected.flags != out.flags)
+      text = {text, $sformatf(" flags %02h/%02h", expected.flags, out.flags)};
+    if (text == "") text = " zero fields";
+    return {text, " (expected/seen)"};
+  endfunction
+
+  // Every order live at a boundary got its gate cancel unless something ended it first
+  function int missing(bit report = 1);
+    int count = 0;
+    foreach (candidates[handle]) begin
+      foreach (candidates[handle][k]) begin
+        szp_kill_candidate candidate = candidates[handle][k];
+        if (candidate.sent || candidate.excused || candidate.consumed) continue;
+        count++;
+        if (report && count <= 10) begin
+          model.error($sformatf(
+                      "handle %0d generation %0d on session %0d was live at the boundary of %s and got no gate cancel",
+                      handle, candidate.generation, candidate.session, candidate.kill.describe()));
+        end
+      end
+    end
+    if (report && count > 10) model.error($sformatf("%0d orders in all got no gate cancel", count));
+    return count;
+  endfunction
+
+  // Cycles from the kill write to the first beat of the first and the last beat of the last
+  // gate cancel of a kill, over every session
+  function void span(szp_kill_event kill, output longint first, output longint last,
+                     output int count);
+    first = -1;
+    last = -1;
+    count = 0;
+    for (int session = 0; session < num_sessions; session++) begin
+      if (kill.sent[session] == 0) continue;
+      count += kill.sent[session];
+      if (first < 0 || kill.first_beat[session] - kill.write_cycle < first)
+        first = kill.first_beat[session] - kill.write_cycle;
+      if (kill.last_beat[session] - kill.write_cycle > last)
+        last = kill.last_beat[session] - kill.write_cycle;
+    end
+  endfunction
+endclass

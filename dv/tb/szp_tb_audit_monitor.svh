@@ -1,0 +1,288 @@
+// Audit stream monitor and checker
+
+class szp_tb_audit_beat;
+  longint cycle;
+  logic [AUDIT_BEAT_W-1:0] data;
+  logic [AUDIT_BEAT_W/8-1:0] keep;
+  logic last;
+endclass
+
+class szp_tb_audit_monitor;
+  localparam longint LEDGER_STAGE = 10;
+  localparam int AUDIT_HIGH_WATER = 80;
+
+  // Beats accepted on m_aud, filled by the bound probe
+  static szp_tb_audit_beat beats[$];
+  static longint drained;
+  static bit probe_bound;
+
+  longint ptp_base;
+  audit_rec_t seen[$];
+  audit_rec_t expected[$];
+  longint commit_cycles[$];
+  u64_t commit_epochs[$];
+  longint next_sequence;
+  longint last_commit_slot;
+  int records_checked;
+  int commits_checked;
+  int gate_cancels_seen;
+  int mismatches;
+
+  // Ledger cycles of records that can still be written, for the FIFO estimate
+  longint pending_ledger[$];
+  longint written_bound;
+  int commits_total;
+  int high_water;
+  int peak;
+
+  function new(longint ptp_base);
+    this.ptp_base = ptp_base;
+    high_water = AUDIT_HIGH_WATER;
+    reset();
+  endfunction
+
+  static function void take_beat(longint cycle, logic [AUDIT_BEAT_W-1:0] data,
+                                 logic [AUDIT_BEAT_W/8-1:0] keep, logic last);
+    szp_tb_audit_beat beat = new();
+    beat.cycle = cycle;
+    beat.data = data;
+    beat.keep = keep;
+    beat.last = last;
+    beats.push_back(beat);
+    drained += keep[AUDIT_BEAT_W/8-1] ? 2 : 1;
+  endfunction
+
+  function void reset();
+    beats.delete();
+    seen.delete();
+    expected.delete();
+    commit_cycles.delete();
+    commit_epochs.delete();
+    pending_ledger.delete();
+    drained = 0;
+    written_bound = 0;
+    commits_total = 0;
+    next_sequence = 0;
+    last_commit_slot = -1;
+  endfunction
+
+  function longint timestamp_of(longint cycle);
+    return ptp_base + (cycle * 256) / 100;
+  endfunction
+
+  // Expected records in serialization order
+  function void expect_decision(szp_txn txn, order_rec_t out, bit reject);
+    audit_rec_t rec = '0;
+    rec.timestamp = timestamp_of(txn.slot + LEDGER_STAGE);
+    rec.epoch = out.epoch;
+    rec.slot = txn.slot[31:0];
+    rec.kind = reject ? AUDIT_REJECT : AUDIT_ACCEPT;
+    rec.session = 8'(txn.session);
+    rec.reason = out.reason;
+    rec.seq_num = out.seq_num;
+    rec.handle = out.handle;
+    rec.generation = out.generation;
+    rec.msg_type = out.msg_type;
+    rec.coid = out.coid;
+    rec.account = out.account;
+    rec.side = out.side;
+    rec.tif = out.tif;
+    rec.flags = out.flags;
+    rec.instrument = out.instrument;
+    rec.price = out.price;
+    rec.quantity = out.quantity;
+    expected.push_back(rec);
+  endfunction
+
+  function void expect_report(szp_txn txn, logic [ANOMALY_W-1:0] anomaly, u64_t epoch);
+    exec_rec_t report = txn.exec();
+    audit_rec_t rec = '0;
+    if (anomaly == 0) begin
+      drop_pending(txn.slot + LEDGER_STAGE);
+      return;
+    end
+    rec.timestamp = timestamp_of(txn.slot + LEDGER_STAGE);
+    rec.epoch = epoch[EPOCH_FIELD_W-1:0];
+    rec.slot = txn.slot[31:0];
+    rec.kind = AUDIT_EXEC_FLAGGED;
+    rec.session = 8'(txn.session);
+    rec.seq_num = report.seq_num;
+    rec.handle = report.handle;
+    rec.generation = report.generation;
+    rec.msg_type = report.msg_type;
+    rec.coid = report.coid;
+    rec.account = report.account;
+    rec.side = report.side;
+    rec.anomaly = anomaly;
+    rec.instrument = report.instrument;
+    rec.price = report.last_price;
+    rec.quantity = report.last_qty;
+    expected.push_back(rec);
+  endfunction
+
+  function void expect_commit(longint cycle, u64_t epoch);
+    commits_total++;
+    commit_cycles.push_back(cycle);
+    commit_epochs.push_back(epoch);
+  endfunction
+
+  // Count every input record as a possible FIFO write at its ledger stage
+  function void note_input(szp_txn txn);
+    pending_ledger.push_back(txn.slot + LEDGER_STAGE);
+  endfunction
+
+  // Take back the write of a report that raised no flag
+  function void drop_pending(longint ledger);
+    foreach (pending_ledger[index]) begin
+      if (pending_ledger[index] == ledger) begin
+        pending_ledger.delete(index);
+        return;
+      end
+    end
+    written_bound--;
+  endfunction
+
+  // Upper bound on the records held at the end of this cycle
+  function int occupancy_bound(longint cycle);
+    int occupancy;
+    for (int index = pending_ledger.size() - 1; index >= 0; index--) begin
+      if (pending_ledger[index] <= cycle + 2) begin
+        written_bound++;
+        pending_ledger.delete(index);
+      end
+    end
+    occupancy = int'(written_bound + commits_total + gate_cancels_seen - drained);
+    if (occupancy > peak) peak = occupancy;
+    return occupancy;
+  endfunction
+
+  // Split beats into records and compare them with the expected ones
+  function void step(longint cycle);
+    while (beats.size() > 0) begin
+      szp_tb_audit_beat beat = beats.pop_front();
+      check_beat(beat);
+      seen.push_back(audit_rec_t'(beat.data[AUDIT_RECORD_W-1:0]));
+      if (beat.keep[AUDIT_BEAT_W/8-1]) seen.push_back(audit_rec_t'(beat.data[AUDIT_BEAT_W-1-:AUDIT_RECORD_W]));
+    end
+    while (seen.size() > 0) begin
+      audit_rec_t rec = seen[0];
+      if (rec.kind inside {AUDIT_ACCEPT, AUDIT_REJECT, AUDIT_EXEC_FLAGGED} && expected.size() == 0)
+        break;
+      void'(seen.pop_front());
+      check_sequence(rec);
+      case (rec.kind)
+        AUDIT_COMMIT: check_commit(rec);
+        AUDIT_GATE_CANCEL: gate_cancels_seen++;
+        AUDIT_ACCEPT, AUDIT_REJECT, AUDIT_EXEC_FLAGGED: check_record(rec, expected.pop_front());
+        default: error($sformatf("audit record %0d has kind %0d", rec.audit_sequence, rec.kind));
+      endcase
+    end
+  endfunction
+
+  function void check_beat(szp_tb_audit_beat beat);
+    logic [AUDIT_BEAT_W/16-1:0] upper_keep = beat.keep[AUDIT_BEAT_W/8-1-:AUDIT_BEAT_W/16];
+    if (beat.keep[AUDIT_BEAT_W/16-1:0] != '1 || !(upper_keep inside {'0, '1}) || !beat.last) begin
+      error($sformatf("m_aud beat at cycle %0d has tkeep %032h tlast %0b", beat.cycle, beat.keep,
+                      beat.last));
+    end
+    if (upper_keep == '0 && beat.data[AUDIT_BEAT_W-1-:AUDIT_RECORD_W] != '0) begin
+      error($sformatf("m_aud beat at cycle %0d carries data in an empty record 1", beat.cycle));
+    end
+  endfunction
+
+  function void check_sequence(audit_rec_t rec);
+    if (rec.audit_sequence != next_sequence[31:0]) begin
+      error($sformatf("audit_sequence %0d where %0d was due", rec.audit_sequence, next_sequence));
+    end
+    next_sequence = longint'(rec.audit_sequence) + 1;
+  endfunction
+
+  // A commit record carries only its own fields
+  function void check_commit(audit_rec_t rec);
+    audit_rec_t want = '0;
+    if (commit_cycles.size() == 0) begin
+      error($sformatf("audit record %0d is a commit that was never written", rec.audit_sequence));
+      return;
+    end
+    want.kind = AUDIT_COMMIT;
+    want.slot = commit_cycles[0][31:0];
+    want.timestamp = timestamp_of(commit_cycles[0]);
+    want.epoch = commit_epochs[0][EPOCH_FIELD_W-1:0];
+    want.audit_sequence = rec.audit_sequence;
+    last_commit_slot = commit_cycles.pop_front();
+    void'(commit_epochs.pop_front());
+    commits_checked++;
+    compare(want, rec);
+  endfunction
+
+  function void check_record(audit_rec_t rec, audit_rec_t want);
+    want.audit_sequence = rec.audit_sequence;
+    records_checked++;
+    if (last_commit_slot >= 0 && longint'(rec.slot) + LEDGER_STAGE < last_commit_slot) begin
+      error($sformatf("audit record %0d of slot %0d follows the commit of cycle %0d",
+                      rec.audit_sequence, rec.slot, last_commit_slot));
+    end
+    compare(want, rec);
+  endfunction
+
+  function void compare(audit_rec_t want, audit_rec_t rec);
+    if (rec === want) return;
+    mismatches++;
+    error($sformatf("audit record %0d differs:%s (expected/seen)", rec.audit_sequence,
+                    field_diff(want, rec)));
+  endfunction
+
+  static function string field_diff(audit_rec_t want, audit_rec_t rec);
+    string text = "";
+    if (want.timestamp !== rec.timestamp)
+      text = {text, $sformatf(" timestamp %0d/%0d", want.timestamp, rec.timestamp)};
+    if (want.epoch !== rec.epoch) text = {text, $sformatf(" epoch %0d/%0d", want.epoch, rec.epoch)};
+    if (want.slot !== rec.slot) text = {text, $sformatf(" slot %0d/%0d", want.slot, rec.slot)};
+    if (want.kind !== rec.kind) text = {text, $sformatf(" kind %0d/%0d", want.kind, rec.kind)};
+    if (want.session !== rec.session)
+      text = {text, $sformatf(" session %0d/%0d", want.session, rec.session)};
+    if (want.reason !== rec.reason)
+      text = {text, $sformatf(" reason %0d/%0d", want.reason, rec.reason)};
+    if (want.seq_num !== rec.seq_num)
+      text = {text, $sformatf(" seq_num %0d/%0d", want.seq_num, rec.seq_num)};
+    if (want.handle !== rec.handle)
+      text = {text, $sformatf(" handle %0d/%0d", want.handle, rec.handle)};
+    if (want.generation !== rec.generation)
+      text = {text, $sformatf(" generation %0d/%0d", want.generation, rec.generation)};
+    if (want.msg_type !== rec.msg_type)
+      text = {text, $sformatf(" msg_type %02h/%02h", want.msg_type, rec.msg_type)};
+    if (want.coid !== rec.coid) text = {text, $sformatf(" coid %0d/%0d", want.coid, rec.coid)};
+    if (want.account !== rec.account)
+      text = {text, $sformatf(" account %0d/%0d", want.account, rec.account)};
+    if (want.side !== rec.side) text = {text, $sformatf(" side %0d/%0d", want.side, rec.side)};
+    if (want.tif !== rec.tif) text = {text, $sformatf(" tif %0d/%0d", want.tif, rec.tif)};
+    if (want.flags !== rec.flags)
+      text = {text, $sformatf(" flags %02h/%02h", want.flags, rec.flags)};
+    if (want.anomaly !== rec.anomaly)
+      text = {text, $sformatf(" anomaly %02h/%02h", want.anomaly, rec.anomaly)};
+    if (want.instrument !== rec.instrument)
+      text = {text, $sformatf(" instrument %0d/%0d", want.instrument, rec.instrument)};
+    if (want.price !== rec.price)
+      text = {text, $sformatf(" price %0d/%0d", $signed(want.price), $signed(rec.price))};
+    if (want.quantity !== rec.quantity)
+      text = {text, $sformatf(" quantity %0d/%0d", want.quantity, rec.quantity)};
+    if (want.reserved !== rec.reserved) text = {text, " reserved"};
+    return text;
+  endfunction
+
+  function void error(string text);
+    szp_tb_log::error(text);
+  endfunction
+
+  // Every expected record must have arrived
+  function void finish();
+    if (!probe_bound) szp_tb_log::error("audit check requested but no m_aud probe is bound");
+    if (expected.size() != 0 || seen.size() != 0 || commit_cycles.size() != 0) begin
+      szp_tb_log::error($sformatf(
+                        "audit stream ends with %0d records missing, %0d unmatched, %0d commits missing",
+                        expected.size(), seen.size(), commit_cycles.size()));
+    end
+    $display("audit records %0d checked, commits %0d, gate cancels %0d, peak FIFO bound %0d",
+             records_checked, commits_checked, gate_cancels_seen, peak);
+  endfunction
+endclass

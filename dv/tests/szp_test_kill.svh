@@ -1,0 +1,886 @@
+// Kill switch, cancel on disconnect and mass cancel
+
+// Register access and side processes shared by the kill tests
+virtual class szp_test_kill_base extends szp_test;
+  localparam int KILL_BUSY = 0;
+  localparam int KILL_DONE = 1;
+  localparam int IRQ_KILL_DONE = 1;
+
+  int write_lead;
+  bit frozen;
+  szp_tb_venue_action stash[MAX_SESSIONS][$];
+  longint order_beats[MAX_SESSIONS][$];
+  int saved_percent[MAX_SESSIONS][3];
+
+  function new(szp_tb_env env);
+    super.new(env);
+    write_lead = 1;
+  endfunction
+
+  // Start the link watcher, the hold allowance and the s_ord beat log
+  task kill_setup();
+    env.board.hold = 8;
+    fork
+      watch_links();
+      watch_orders();
+      hold_venues();
+    join_none
+  endtask
+
+  // A falling link_up is seen in the cycle the design samples it
+  task watch_links();
+    logic [MAX_SESSIONS-1:0] previous = '1;
+    forever begin
+      @(posedge env.misc.clk);
+      if (env.misc.rst) begin
+        previous = env.misc.link_up;
+        continue;
+      end
+      for (int session = 0; session < env.num_sessions; session++) begin
+        if (previous[session] && !env.misc.link_up[session])
+          env.model.kill.link_down(session, env.misc.cycle);
+      end
+      previous = env.misc.link_up;
+    end
+  endtask
+
+  // Log s_ord beats and allow the kill hold while gate cancels may wait
+  task watch_orders();
+    forever begin
+      @(posedge env.misc.clk);
+      if (env.misc.rst || !env.model.kill.armed()) continue;
+      for (int session = 0; session < env.num_sessions; session++) begin
+        longint allowed = -1;
+        if (env.order_inputs[session].vif.tvalid && env.order_inputs[session].vif.tready)
+          order_beats[session].push_back(env.misc.cycle);
+        foreach (env.model.kill.events[k]) begin
+          szp_kill_event kill = env.model.kill.events[k];
+          longint bound;
+          if (!kill.on) continue;
+          if (!kill.taken[session]) bound = kill.write_cycle + 400;
+          else if (kill.found[session] == 0) continue;
+          else if (kill.sent[session] < kill.found[session] && env.misc.cycle < kill.write_cycle +
+                   400 + 2 * kill.found[session] * env.model.kill.cancel_gap[session])
+            bound = env.misc.cycle + 2;
+          else
+            bound = kill.write_cycle + 400 + kill.found[session] * env.model.kill.cancel_gap[session];
+          if (bound > allowed) allowed = bound;
+        end
+        if (allowed > env.order_inputs[session].stall_allowed_until)
+          env.order_inputs[session].stall_allowed_until = allowed;
+      end
+    end
+  endtask
+
+  // Keep venue reports that could race a gate cancel back while the venue is frozen
+  task hold_venues();
+    forever begin
+      @(posedge env.misc.clk);
+      if (!frozen) continue;
+      for (int session = 0; session < env.num_sessions; session++) begin
+        szp_tb_venue_action kept[$];
+        foreach (env.venues[session].actions[k]) begin
+          szp_tb_venue_action action = env.venues[session].actions[k];
+          if (action.kind inside {VENUE_ACK, VENUE_CANCEL_ANSWER}) kept.push_back(action);
+          else stash[session].push_back(action);
+        end
+        env.venues[session].actions = kept;
+      end
+    end
+  endtask
+
+  function void freeze_venues();
+    frozen = 1;
+    for (int session = 0; session < env.num_sessions; session++) begin
+      saved_percent[session][0] = env.venues[session].fill_percent;
+      saved_percent[session][1] = env.venues[session].reject_percent;
+      saved_percent[session][2] = env.venues[session].unsolicited_percent;
+      env.venues[session].fill_percent = 0;
+      env.venues[session].reject_percent = 0;
+      env.venues[session].unsolicited_percent = 0;
+    end
+  endfunction
+
+  function void thaw_venues();
+    frozen = 0;
+    for (int session = 0; session < env.num_sessions; session++) begin
+      env.venues[session].fill_percent = saved_percent[session][0];
+      env.venues[session].reject_percent = saved_percent[session][1];
+      env.venues[session].unsolicited_percent = saved_percent[session][2];
+      foreach (stash[session][k]) begin
+        env.venues[session].schedule(stash[session][k].kind, stash[session][k].order,
+                                     env.cycle + 4 + k);
+      end
+      stash[session].delete();
+    end
+  endfunction
+
+  // Measure how many cycles a register write takes to its data handshake
+  task calibrate();
+    longint start;
+    longint data_cycle;
+    start = env.cycle;
+    env.axil.write(REG_SCRATCH, 32'h5A5A, data_cycle);
+    write_lead = int'(data_cycle - start);
+    step($sformatf("register writes complete %0d cycles after they start", write_lead));
+  endtask
+
+  // Kill registers
+  task read_status(output logic [31:0] status);
+    env.read(REG_KILL_STATUS, status);
+  endtask
+
+  task wait_kill_idle();
+    logic [31:0] status;
+    longint start = env.cycle;
+    do begin
+      read_status(status);
+      if (env.cycle - start > 5000) begin
+        szp_tb_log::error($sformatf("KILL_STATUS busy for 5000 cycles, reads %08h", status));
+        return;
+      end
+    end while (status[KILL_BUSY]);
+  endtask
+
+  task kill_write(logic [15:0] address, logic [31:0] data, bit refused, output longint data_cycle);
+    env.axil.expected_response = refused ? 2'b10 : 2'b00;
+    env.axil.write(address, data, data_cycle);
+    env.axil.expected_response = 2'b00;
+  endtask
+
+  task kill_global(bit on, bit refused = 0, bit prepared = 0);
+    longint data_cycle;
+    if (!refused && !prepared) wait_kill_idle();
+    kill_write(REG_KILL_GLOBAL, 32'(on), refused, data_cycle);
+    if (!refused && data_cycle >= 0) env.model.kill.write_global(on, data_cycle);
+  endtask
+
+  task kill_sessions(logic [31:0] mask, bit refused = 0, bit prepared = 0);
+    longint data_cycle;
+    if (!refused && !prepared) wait_kill_idle();
+    kill_write(REG_KILL_SESSION, mask, refused, data_cycle);
+    if (!refused && data_cycle >= 0) env.model.kill.write_sessions(mask, data_cycle);
+  endtask
+
+  task kill_account(int account, bit on, bit refused = 0, bit prepared = 0);
+    longint data_cycle;
+    if (!prepared) begin
+      if (!refused) wait_kill_idle();
+      env.write(REG_KILL_ACCOUNT, 32'(account));
+    end
+    kill_write(REG_KILL_CMD, on ? 32'd1 : 32'd2, refused, data_cycle);
+    if (!refused && data_cycle >= 0) env.model.kill.write_account(account, on, data_cycle);
+  endtask
+
+  task session_control(int session, bit cancel_on_disconnect);
+    env.write(REG_SESSION_BASE + REG_SESSION_STRIDE * 16'(session), 32'(cancel_on_disconnect));
+    env.model.kill.write_control(session, 32'(cancel_on_disconnect));
+  endtask
+
+  task cancel_gap(int session, int gap);
+    env.write(REG_SESSION_BASE + REG_SESSION_STRIDE * 16'(session) + 16'h4, 32'(gap));
+    env.model.kill.write_gap(session, 32'(gap));
+  endtask
+
+  function void set_link(int session, bit up);
+    env.misc.link_up[session] <= up;
+  endfunction
+
+  // Wait for the done bit of the last kill, then for its gate cancels to be applied
+  task wait_kill_done(int limit = 20000);
+    logic [31:0] status;
+    longint start = env.cycle;
+    do begin
+      read_status(status);
+      if (env.cycle - start > limit) begin
+        szp_tb_log::error($sformatf("kill not done after %0d cycles, KILL_STATUS reads %08h",
+                                    limit, status));
+        break;
+      end
+    end while (!status[KILL_DONE] || status[KILL_BUSY] || status[8+:MAX_SESSIONS] != 0);
+
+    // Let the last gate cancels finish and reach the model
+    env.wait_cycles(int'(RECORD_BEATS) + env.board.hold + 40);
+    check_held();
+  endtask
+
+  // No s_ord beat is taken while a session still has gate cancels of a kill to send. The hold
+  // may end in the cycle of the last gate cancel's first beat.
+  function void check_held();
+    foreach (env.model.kill.events[k]) begin
+      szp_kill_event kill = env.model.kill.events[k];
+      for (int session = 0; session < env.num_sessions; session++) begin
+        longint last_start;
+        if (kill.sent[session] == 0) continue;
+        last_start = kill.last_beat[session] - longint'(RECORD_BEATS - 1);
+        foreach (order_beats[session][b]) begin
+          if (order_beats[session][b] >= kill.first_beat[session] &&
+              order_beats[session][b] < last_start) begin
+            szp_tb_log::error($sformatf(
+                              "s_ord[%0d] took a beat at cycle %0d while gate cancels of %s waited (%0d to %0d)",
+                              session, order_beats[session][b], kill.describe(),
+                              kill.first_beat[session], last_start - 1));
+            break;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function szp_kill_event last_kill();
+    for (int k = env.model.kill.events.size() - 1; k >= 0; k--) begin
+      if (env.model.kill.events[k].on) return env.model.kill.events[k];
+    end
+    return null;
+  endfunction
+
+  // Print how long the gate cancels of a kill took
+  task report_kill(szp_kill_event kill, string what, output longint last);
+    longint first;
+    int count;
+    last = -1;
+    if (kill == null) begin
+      szp_tb_log::error($sformatf("%s: no kill was recorded", what));
+      return;
+    end
+    env.model.kill.span(kill, first, last, count);
+    step($sformatf("%s: %0d gate cancels, first beat at Tk+%0d, last beat at Tk+%0d",
+                   what, count, first, last));
+    for (int session = 0; session < env.num_sessions; session++) begin
+      if (kill.found[session] > 0 || kill.sent[session] > 0) begin
+        step($sformatf("  session %0d: %0d live at the boundary, %0d sent, last beat at Tk+%0d",
+                       session, kill.found[session], kill.sent[session],
+                       kill.last_beat[session] - kill.write_cycle));
+      end
+    end
+  endtask
+
+  // Place an order that the random clients never pick
+  task place(int session, int account, int index, longint quantity, longint price,
+             output szp_txn txn);
+    order_rec_t rec = env.clients[session].make(
+        TYPE_NEW, (u64_t'(1) << 48) + u64_t'(index), account, env.instrument_id(index % 8),
+        index % 2, quantity, price);
+    env.order(session, rec, txn);
+  endtask
+
+  // Orders not checked by the model alone
+  task expect_killed(int session, int account, string what);
+    szp_txn txn;
+    new_order(session, account, env.instrument_id(0), 0, 1, 1000, REASON_KILLED, what, txn);
+  endtask
+
+  task expect_open(int session, int account, string what);
+    szp_txn txn;
+    new_order(session, account, env.instrument_id(0), 0, 1, 1000, REASON_NONE, what, txn);
+  endtask
+
+  task finish_kill_checks();
+    env.wait_quiet();
+    void'(env.model.kill.missing());
+    env.finish_checks();
+  endtask
+endclass
+
+// 1,000 live orders of one account on high handles, cancelled while clients keep sending
+class szp_test_mass_cancel extends szp_test_kill_base;
+  bit spread;
+  bit stop;
+
+  function new(szp_tb_env env, bit spread);
+    super.new(env);
+    this.spread = spread;
+  endfunction
+
+  task run();
+    int churn = env.num_handles - 1536;
+    int churn_gap = 0;
+    int orders = 1000;
+    int target_account = 0;
+    int sessions = env.num_sessions;
+    int orders_before;
+    szp_kill_event kill;
+    longint last;
+    void'($value$plusargs("churn=%d", churn));
+    void'($value$plusargs("churn_gap=%d", churn_gap));
+    void'($value$plusargs("orders=%d", orders));
+    bring_up(16, 16);
+    kill_setup();
+
+    // Orders that come and go, so that the next handles are high
+    step($sformatf("%0d orders filled at once on %0d sessions", churn, sessions));
+    for (int session = 0; session < sessions; session++) begin
+      env.clients[session].accounts.delete();
+      for (int account = 1; account < 16; account++) env.clients[session].accounts.push_back(account);
+      env.clients[session].cancel_percent = 0;
+      env.clients[session].replace_percent = 0;
+      env.clients[session].duplicate_percent = 0;
+      env.clients[session].bad_field_percent = 0;
+      env.venues[session].reject_percent = 0;
+      env.venues[session].fill_percent = 100;
+      env.venues[session].partial_percent = 0;
+      env.venues[session].unsolicited_percent = 0;
+      env.venues[session].late_fill_percent = 0;
+      env.venues[session].overfill_percent = 0;
+      env.venues[session].delay_max = 40;
+    end
+    env.random_traffic(sessions, churn / sessions, churn_gap);
+    for (int session = 0; session < sessions; session++) env.order_drivers[session].gap_max = 0;
+    env.wait_quiet();
+    step($sformatf("%0d handles used, %0d orders live", env.model.next_fresh,
+                   env.model.live_count));
+
+    // Orders of the target account that the venue leaves open
+    if (spread) step($sformatf("%0d orders of account %0d on every session", orders, target_account));
+    else step($sformatf("%0d orders of account %0d on session 0", orders, target_account));
+    freeze_venues();
+    for (int index = 0; index < orders; index++) begin
+      int session = spread ? index % sessions : 0;
+      order_rec_t rec = env.clients[session].make(
+          TYPE_NEW, (u64_t'(1) << 48) + u64_t'(index), target_account,
+          env.instrument_id(index % 16), index % 2, 10, 1000 + 100 * (index % 5));
+      env.send_order(session, rec);
+      while (env.order_drivers[session].queue.size() > 4) env.wait_cycles(1);
+    end
+    env.wait_quiet();
+    thaw_venues();
+    foreach (env.model.orders[handle]) begin
+      if (env.model.orders[handle].live && env.model.orders[handle].account == target_account &&
+          handle < churn) begin
+        szp_tb_log::error($sformatf("target order on handle %0d, below the churn", handle));
+        break;
+      end
+    end
+
+    // Clients keep sending for other accounts while the kill runs
+    for (int session = 0; session < sessions; session++) begin
+      env.clients[session].cancel_percent = 15;
+      env.clients[session].replace_percent = 10;
+      env.venues[session].fill_percent = 50;
+      env.venues[session].partial_percent = 30;
+    end
+    stop = 0;
+    fork
+      begin
+        while (!stop) begin
+          for (int session = 0; session < sessions; session++) begin
+            if (env.order_drivers[session].queue.size() < 2)
+              env.clients[session].send(env.clients[session].random_record());
+          end
+          env.wait_cycles(1);
+        end
+      end
+    join_none
+    env.wait_cycles(200);
+    orders_before = env.board.orders_done;
+
+    step($sformatf("kill account %0d", target_account));
+    kill_account(target_account, 1);
+    kill = last_kill();
+    wait_kill_done();
+    if (spread) begin
+      report_kill(kill, "mass cancel over every session", last);
+      $display("MASS_CANCEL spread orders=%0d last_beat=Tk+%0d", orders, last);
+    end else begin
+      report_kill(kill, "mass cancel on one session", last);
+      $display("MASS_CANCEL single orders=%0d last_beat=Tk+%0d", orders, last);
+    end
+    if (kill != null) begin
+      int sent = 0;
+      for (int session = 0; session < sessions; session++) sent += kill.sent[session];
+      if (sent != orders)
+        szp_tb_log::error($sformatf("%0d gate cancels for %0d live orders", sent, orders));
+    end
+    if (spread && last > 6000) begin
+      szp_tb_log::error($sformatf("the last gate cancel leaves at Tk+%0d, after Tk+6000", last));
+    end
+    expect_reached(env.board.orders_done > orders_before, "client orders during the kill");
+
+    step("stop the clients and release the account");
+    stop = 1;
+    env.wait_quiet();
+    kill_account(target_account, 0);
+    env.wait_cycles(20);
+    expect_open(0, target_account, "order after the release");
+    finish_kill_checks();
+  endtask
+endclass
+
+// Kill writes from ten cycles before to two cycles after a record's completion
+class szp_test_kill_boundary extends szp_test_kill_base;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    int reached[int];
+    int account = 2;
+    szp_txn txn;
+    szp_txn placed;
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+    calibrate();
+
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int offset = -2; offset <= 10; offset++) begin
+        for (int attempt = 0; attempt < 3; attempt++) begin
+          int session = (offset + 2) % env.num_sessions;
+          kill_target_e target = kill_target_e'((offset + 2 + pass) % 3);
+          order_rec_t rec;
+          longint target_cycle;
+          longint kill_cycle;
+          u64_t coid;
+          szp_kill_event kill;
+
+          // Order to replace in the second pass
+          if (pass == 1) begin
+            new_order(session, account, env.instrument_id(1), 0, 10, 1000, REASON_NONE,
+                      "order to replace", placed);
+            rec = replace_of(session, placed, 20, 1100);
+          end else begin
+            rec = env.clients[session].new_order(account, env.instrument_id(0), 0, 10, 1000, coid);
+          end
+
+          // Record completing at a set cycle, kill written offset cycles before it
+          wait_kill_idle();
+          if (target == KILL_ACCOUNT) env.write(REG_KILL_ACCOUNT, 32'(account));
+          target_cycle = env.cycle + 40;
+          env.decided[session].delete(rec.seq_num);
+          env.send_order(session, rec, 0, target_cycle);
+          env.wait_until(target_cycle - offset - write_lead);
+          case (target)
+            KILL_GLOBAL: kill_global(1, 0, 1);
+            KILL_SESSION: kill_sessions(32'(1) << session, 0, 1);
+            default: kill_account(account, 1, 0, 1);
+          endcase
+          kill = last_kill();
+          env.wait_decision(session, rec.seq_num, txn);
+          if (txn == null || kill == null) break;
+          kill_cycle = kill.write_cycle;
+          step($sformatf("pass %0d, %s: record completes %0d cycles after Tk, reason %0d", pass,
+                         kill.describe(), txn.done_cycle - kill_cycle,
+                         txn.on_reject_port ? int'(txn.order().reason) : 0));
+          expect_reason(txn, txn.done_cycle >= kill_cycle + 8 ? REASON_KILLED : REASON_NONE,
+                        "record at the kill boundary");
+          wait_kill_done();
+
+          // Release the target for the next round
+          case (target)
+            KILL_GLOBAL: kill_global(0);
+            KILL_SESSION: kill_sessions(0);
+            default: kill_account(account, 0);
+          endcase
+          env.wait_cycles(20);
+          if (txn.done_cycle - kill_cycle == offset) begin
+            reached[pass*100+offset] = 1;
+            break;
+          end
+          write_lead += int'(kill_cycle - (txn.done_cycle - offset));
+        end
+      end
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int offset = -2; offset <= 10; offset++) begin
+        expect_reached(reached.exists(pass * 100 + offset),
+                       $sformatf("pass %0d, record completing %0d cycles after Tk", pass, offset));
+      end
+    end
+    finish_kill_checks();
+  endtask
+endclass
+
+// Cancel on disconnect in the same cycle as a commit, so both share the boundary
+class szp_test_kill_commit extends szp_test_kill_base;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    szp_instrument_entry tight;
+    szp_instrument_entry open;
+    int reached[int];
+    int session = env.num_sessions - 1;
+    int link_lead = 1;
+    szp_txn txn;
+    szp_txn resting;
+    venue_off();
+    bring_up(4, 4);
+    kill_setup();
+    calibrate();
+    session_control(session, 1);
+    open = env.open_instrument();
+    tight = env.open_instrument();
+    tight.max_quantity = 50;
+
+    for (int offset = 6; offset <= 9; offset++) begin
+      for (int attempt = 0; attempt < 3; attempt++) begin
+        order_rec_t rec;
+        longint target_cycle;
+        longint commit_cycle;
+        u64_t coid;
+        szp_kill_event kill;
+        new_order(session, 1, env.instrument_id(1), 0, 5, 1000, REASON_NONE, "resting order",
+                  resting);
+        env.stage_instrument(0, tight);
+
+        // The commit write and the falling link_up land in the same cycle
+        rec = env.clients[session].new_order(1, env.instrument_id(0), 0, 100, 1000, coid);
+        target_cycle = env.cycle + 60;
+        env.decided[session].delete(rec.seq_num);
+        env.send_order(session, rec, 0, target_cycle);
+        fork
+          begin
+            env.wait_until(target_cycle - offset - write_lead);
+            env.commit(commit_cycle);
+          end
+          begin
+            env.wait_until(target_cycle - offset - link_lead);
+            set_link(session, 0);
+          end
+        join
+        env.wait_decision(session, rec.seq_num, txn);
+        kill = last_kill();
+        if (txn == null || kill == null) begin
+          szp_tb_log::error("no kill from the falling link_up");
+          break;
+        end
+        step($sformatf("commit at %0d, link_up low at %0d, record completes at Tc+%0d: reason %0d, epoch %0d",
+                       commit_cycle, kill.write_cycle, txn.done_cycle - commit_cycle,
+                       txn.on_reject_port ? int'(txn.order().reason) : 0, txn.epoch));
+        if (kill.write_cycle == commit_cycle) begin
+          expect_reason(txn, txn.done_cycle >= commit_cycle + 8 ? REASON_KILLED : REASON_NONE,
+                        "record at the shared boundary");
+          reached[int'(txn.done_cycle - commit_cycle)] = 1;
+        end
+        wait_kill_done();
+
+        // Reconnect, release and restore the limits
+        set_link(session, 1);
+        env.wait_cycles(4);
+        kill_sessions(0);
+        env.stage_instrument(0, open);
+        env.commit_and_settle();
+        if (kill.write_cycle == commit_cycle && reached.exists(offset)) break;
+
+        // Move both writes to land exactly offset cycles before the completion
+        write_lead += int'(commit_cycle - (txn.done_cycle - offset));
+        link_lead += int'(kill.write_cycle - (txn.done_cycle - offset));
+      end
+    end
+    for (int offset = 6; offset <= 9; offset++)
+      expect_reached(reached.exists(offset), $sformatf("record at Tc+%0d", offset));
+    finish_kill_checks();
+  endtask
+endclass
+
+// Global kill with every session sending at full rate, then release and resume
+class szp_test_kill_global extends szp_test_kill_base;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    int records = 1500;
+    longint last;
+    void'($value$plusargs("records=%d", records));
+    bring_up(16, 16);
+    kill_setup();
+    step($sformatf("%0d records on each of %0d sessions", records, env.num_sessions));
+    fork
+      env.random_traffic(env.num_sessions, records);
+      begin
+        env.wait_cycles(records * 2);
+        step("global kill");
+        freeze_venues();
+        kill_global(1);
+        wait_kill_done();
+        report_kill(last_kill(), "global kill", last);
+        void'(env.model.kill.missing());
+        thaw_venues();
+        step("release and resume");
+        kill_global(0);
+      end
+    join
+    expect_reached(env.board.reason_seen.exists(REASON_KILLED), "orders rejected as KILLED");
+    expect_reached(env.model.kill.cancels_seen > 0, "gate cancels sent");
+    finish_kill_checks();
+  endtask
+endclass
+
+// Account kill with the account's orders on every session
+class szp_test_kill_account extends szp_test_kill_base;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    int target = 3;
+    szp_txn target_orders[$];
+    szp_txn other_orders[$];
+    szp_txn txn;
+    longint last;
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+    if (env.num_sessions > 1) cancel_gap(1, 11);
+
+    step("orders of the target and of another account on every session");
+    for (int session = 0; session < env.num_sessions; session++) begin
+      for (int index = 0; index < 12; index++) begin
+        place(session, index % 3 == 2 ? 5 : target, session * 100 + index, 10 + index, 1000, txn);
+        if (index % 3 == 2) other_orders.push_back(txn);
+        else target_orders.push_back(txn);
+      end
+    end
+
+    step($sformatf("kill account %0d", target));
+    kill_account(target, 1);
+    kill_account(target, 1, 1);
+    wait_kill_done();
+    report_kill(last_kill(), "account kill", last);
+
+    step("new orders, replaces and cancels under the kill");
+    for (int session = 0; session < env.num_sessions; session++) begin
+      expect_killed(session, target, "new order of the killed account");
+      expect_open(session, 5, "new order of another account");
+    end
+    expect_order(target_orders[0].session, replace_of(target_orders[0].session,
+                 target_orders[0], 40, 1000), REASON_KILLED, "replace of a killed order", txn);
+    expect_order(target_orders[1].session, cancel_of(target_orders[1].session, target_orders[1]),
+                 REASON_CANCEL_PENDING, "client cancel after the gate cancel", txn);
+    expect_order(other_orders[0].session, cancel_of(other_orders[0].session, other_orders[0]),
+                 REASON_NONE, "cancel of another account", txn);
+
+    step("release");
+    kill_account(target, 0);
+    env.wait_cycles(20);
+    for (int session = 0; session < env.num_sessions; session++)
+      expect_open(session, target, "new order after the release");
+    env.wait_cycles(600);
+    finish_kill_checks();
+  endtask
+endclass
+
+// Kills accepted and releases refused while busy, a second write over a kill, and the interrupt
+class szp_test_kill_release extends szp_test_kill_base;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    logic [31:0] value;
+    szp_txn txn;
+    szp_txn resting;
+    szp_kill_event first_kill;
+    int other = env.num_sessions - 1;
+    longint last;
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+    env.write(REG_IRQ_MASK, 32'h2);
+
+    step("orders on every session, then kill session 0");
+    for (int session = 0; session < env.num_sessions; session++) begin
+      for (int index = 0; index < 20; index++) place(session, index % 4, session * 100 + index, 5,
+                                                     1000, txn);
+    end
+    place(0, 1, 999, 5, 1000, resting);
+    env.write(REG_KILL_ACCOUNT, 32'd1);
+    kill_sessions(32'h1);
+    first_kill = last_kill();
+
+    // Kill while the session sweep is busy
+    step("kill account 1 and every session while busy");
+    kill_account(1, 1, 0, 1);
+    kill_account(1, 1, 1, 1);
+    kill_global(1, 0, 1);
+    read_status(value);
+    step($sformatf("KILL_STATUS reads %08h", value));
+    if (!value[KILL_BUSY]) szp_tb_log::error("KILL_STATUS not busy right after the kills");
+
+    // Refuse releases while busy
+    step("releases while busy are refused");
+    kill_sessions(32'h0, 1);
+    kill_global(0, 1);
+    kill_account(1, 0, 1, 1);
+    wait_kill_done();
+    report_kill(first_kill, "session kill", last);
+    env.read(REG_KILL_GLOBAL, value);
+    if (value[0] != 1'b1) szp_tb_log::error($sformatf("KILL_GLOBAL reads %08h", value));
+    expect_killed(other, 2, "order under the global kill");
+
+    step("done bit and interrupt");
+    read_status(value);
+    if (!value[KILL_DONE]) szp_tb_log::error($sformatf("KILL_STATUS reads %08h after the kill", value));
+    env.read(REG_IRQ_STATUS, value);
+    if (!value[IRQ_KILL_DONE]) szp_tb_log::error($sformatf("IRQ_STATUS reads %08h", value));
+    if (!env.misc.irq) szp_tb_log::error("irq low with the kill done bit set and unmasked");
+    env.write(REG_IRQ_STATUS, 32'h2);
+    env.read(REG_IRQ_STATUS, value);
+    if (value[IRQ_KILL_DONE]) szp_tb_log::error("IRQ_STATUS kill done bit survives its clear");
+    env.read(REG_KILL_SESSION, value);
+    if (value[0] != 1'b1) szp_tb_log::error($sformatf("KILL_SESSION reads %08h", value));
+
+    step("the venue refuses one cancel, then session 0 is written killed again");
+    send_exec(0, env.report_for(0, EXEC_CANCEL_REJECTED, resting));
+    kill_sessions(32'h1);
+    env.wait_cycles(400);
+    expect_killed(0, 2, "order on the killed session");
+
+    step("release and resume traffic");
+    kill_sessions(32'h0);
+    kill_global(0);
+    kill_account(1, 0);
+    env.wait_cycles(20);
+    expect_open(0, 2, "order after the release");
+    expect_open(other, 1, "order of account 1 after the release");
+    for (int session = 0; session < env.num_sessions; session++) env.venues[session].enabled = 1;
+    env.random_traffic(env.num_sessions, 500);
+    env.wait_cycles(600);
+    finish_kill_checks();
+  endtask
+endclass
+
+// Fills, venue rejects and cancel rejects after a gate cancel
+class szp_test_kill_fill_after_cancel extends szp_test_kill_base;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    szp_txn filled;
+    szp_txn partial;
+    szp_txn rejected;
+    szp_txn refused;
+    szp_txn txn;
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+
+    step("four orders of account 1, then kill the account");
+    place(0, 1, 1, 100, 1000, filled);
+    place(0, 1, 2, 100, 1000, partial);
+    place(0, 1, 3, 100, 1000, rejected);
+    place(0, 1, 4, 100, 1000, refused);
+    kill_account(1, 1);
+    wait_kill_done();
+    expect_reached(env.model.kill.cancels_seen == 4, "four gate cancels");
+
+    step("venue answers after the gate cancels");
+    report(0, EXEC_FILL, filled, 100, 1000);
+    report(0, EXEC_PARTIAL_FILL, partial, 40, 1000);
+    report(0, EXEC_REJECTED, rejected);
+    report(0, EXEC_CANCEL_REJECTED, refused);
+    expect_order(0, cancel_of(0, partial), REASON_CANCEL_PENDING, "client cancel while pending", txn);
+    expect_order(0, cancel_of(0, refused), REASON_NONE, "client cancel after the cancel reject", txn);
+    report(0, EXEC_CANCELLED, filled);
+    report(0, EXEC_CANCELLED, partial);
+    report(0, EXEC_FILL, partial, 60, 1000);
+    report(0, EXEC_CANCELLED, refused);
+    env.check_ledgers();
+    kill_account(1, 0);
+    finish_kill_checks();
+  endtask
+endclass
+
+// Reset while the ownership summary is being swept, then an access in the first cycle
+class szp_test_kill_reset extends szp_test_kill_base;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    logic [31:0] value;
+    szp_txn txn;
+    szp_kill_event kill;
+    int sweep = env.num_handles / 512;
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+    for (int index = 0; index < 60; index++) place(index % env.num_sessions, 1, index, 5, 1000, txn);
+
+    step("global kill, then reset in mid-sweep");
+    kill_global(1);
+    kill = last_kill();
+    env.wait_until(kill.write_cycle + 23 + sweep / 2);
+    step($sformatf("reset at Tk+%0d", env.cycle - kill.write_cycle));
+    env.reset_block(2);
+
+    // Every port is offered a transfer in cycle 0
+    fork
+      env.order_drivers[0].drive(szp_tb_packet::from_image(
+                                 szp_tb_records::order(TYPE_NEW, 0, 1, 7, 1, 0, 0, 1, 100), 1));
+      begin
+        env.axil.read(REG_KILL_GLOBAL, value);
+        step($sformatf("first read after reset at cycle %0d: KILL_GLOBAL %08h", env.cycle, value));
+        if (value != 0) szp_tb_log::error("KILL_GLOBAL survives reset");
+      end
+    join
+    env.wait_quiet();
+    env.read(REG_KILL_SESSION, value);
+    if (value != 0) szp_tb_log::error($sformatf("KILL_SESSION reads %08h after reset", value));
+    env.read(REG_KILL_STATUS, value);
+    if (value[KILL_BUSY] || value[8+:MAX_SESSIONS] != 0)
+      szp_tb_log::error($sformatf("KILL_STATUS reads %08h after reset", value));
+
+    step("no gate cancel of the interrupted sweep, and no kill in force");
+    env.setup_basic(8, 8);
+    env.wait_cycles(2000);
+    expect_reached(env.model.kill.cancels_seen == 0, "no gate cancel after reset");
+    for (int session = 0; session < env.num_sessions; session++)
+      expect_open(session, 1, "order after reset");
+    finish_kill_checks();
+  endtask
+endclass
+
+// link_up falling on each session with cancel on disconnect on and off
+class szp_test_kill_disconnect extends szp_test_kill_base;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    logic [31:0] value;
+    szp_txn txn;
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+
+    for (int session = 0; session < env.num_sessions; session++) begin
+      for (int setting = 0; setting < 2; setting++) begin
+        step($sformatf("session %0d, cancel on disconnect %0d", session, setting));
+        session_control(session, setting);
+        for (int index = 0; index < env.num_sessions * 3; index++)
+          place(index % env.num_sessions, 1 + index % 2, 1000 * session + 100 * setting + index, 5,
+                1000, txn);
+        set_link(session, 0);
+        env.wait_cycles(4);
+        env.read(REG_KILL_SESSION, value);
+        if (value[session] != setting[0]) begin
+          szp_tb_log::error($sformatf("KILL_SESSION reads %08h after link_up[%0d] fell", value,
+                                      session));
+        end
+        if (setting) wait_kill_done();
+        else env.wait_cycles(400);
+        for (int other = 0; other < env.num_sessions; other++) begin
+          if (setting && other == session) expect_killed(other, 1, "order on the disconnected session");
+          else expect_open(other, 1, "order on a session still connected");
+        end
+
+        step("link_up rises and falls again");
+        set_link(session, 1);
+        env.wait_cycles(8);
+        set_link(session, 0);
+        env.wait_cycles(400);
+        if (setting) expect_killed(session, 2, "order after the link came back");
+        set_link(session, 1);
+        if (setting) kill_sessions(0);
+        session_control(session, 0);
+        env.wait_cycles(20);
+        expect_open(session, 2, "order after the release");
+      end
+    end
+    finish_kill_checks();
+  endtask
+endclass
