@@ -269,9 +269,8 @@ early. The measured figures below use the key shapes of the tests.
 The COID chain must not move in the cycle before an insert lands, because the
 move and the insert would both write the location table. With four sessions
 at full rate that leaves the chain almost no cycle, so the COID table relies
-on where inserts land and refuses new orders with ``CAPACITY_COID`` from about
-56,900 open orders in the large build (``table_capacity``). This is a known
-issue.
+on where inserts land and refuses new orders with ``CAPACITY_COID`` from 41,824
+open orders in the large build (``table_capacity``). This is a known issue.
 
 COID deletes
 ~~~~~~~~~~~~

@@ -77,7 +77,7 @@ case yet.
      - A Barrett tick check ended after L, and S+9 selected among nine values and settled a 96-bit compare in one stage.
      - major
      - Tick check by a multiplicative inverse, forwarding matches computed early, headroom compares over S+8 and S+9 for four outcomes.
-     - ``static_random`` for the function. ``make synth`` exists but has not finished on either build, so the stages are not timed.
+     - ``static_random`` for the function. ``make synth-small SYNTH_FLAGS=--quick`` ran, but its worst paths are unbuffered macro-address fanout, so the ledger and static-check stages are not yet timed on their own.
    * - DR-13
      - The account-instrument table filled at about 45% load while every open order on a distinct pair is legal.
      - major

@@ -69,9 +69,7 @@ ccache, Python 3.
 
 ## Measured results
 
-Figures from the runs made for this release on an 8-core machine. The clock
-has not been timed (see the known issues), so no clock or area figure is
-claimed.
+Figures from the runs made for this release on an 8-core machine.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -85,16 +83,17 @@ claimed.
 | Audit records under `m_aud` stalls with four sessions sending | none lost | about 12,200 records checked in order, none lost (`audit_backpressure`) | `make test` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean, about 30 s a build | `make elab` |
-| Mutants, one-line RTL faults across the units | every row killed or waived | @MUTANTS@ | `make mutants` |
+| Clock on ASAP7, slow corner, before placement, small build | 390.625 MHz (2,560 ps), no negative slack | worst slack -31,016 ps, 138,380 failing endpoints, 1,005,715 cells, 4,324 macros (see the known issues) | `make synth-small SYNTH_FLAGS=--quick` |
+| Mutants, one-line RTL faults across the units | every row killed or waived | 38 of 40 killed (22 rows in control logic, 18 in data), 2 survived and waived as equivalent with reasons in `dv/mutants_waived.tsv` | `make mutants` |
 
 ## Known issues
 
 The list holds every missed target, failing test and weakness found.
 
 1. Mass cancel on one session misses its target: 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves, and the first cannot start before the sweep reaches the target's handles (Tk+62 in the small build, Tk+176 in the large build). Measured: the last gate cancel starts at Tk+6,056 and Tk+6,170. This is arithmetic and conflicts with the requirement, so every kill in the small build misses it.
-2. At full rate on four sessions the COID chain finds almost no cycle to move, so `CAPACITY_COID` rejects begin at about 56,900 open orders in the large build instead of 65,536 (`table_capacity`, a known-issue test).
+2. At full rate on four sessions the COID chain finds almost no cycle to move, so `CAPACITY_COID` rejects begin at 41,824 open orders in the large build instead of 65,536 (`table_capacity`, a known-issue test in `make test`).
 3. The COID table's queue of parked removals holds four. Its depth was measured (one at most in `lookup_load_large`, two in `lookup_load_mid`), not proven.
-4. `make synth` has not finished on either build. The small build spent over an hour in ABC with the flow's speed script, and the single-pass script had not finished either when this release was cut, so the clock is untimed. These paths look long for one 2,560 ps stage: the exposure unit's stage 8 released sums (now built for four outcomes), the execution lane's 96-bit subtract after a 3-to-1 select at S+7, the configuration unit's tag compares and version select, the notional and collar products, the read multiplexers after the macro tiles of the 65,536-deep tables, the lookup row hash between the slot register and the RAM address, and the rate unit's S+9 recurrence through the slot ahead.
+4. The clock is not met in synthesis, and no layout has been run. `make synth-small SYNTH_FLAGS=--quick` (single-pass ABC mapping, timed at the slow corner before placement) gives 1,005,715 cells, 1,425,424 um^2 of cell area and 4,324 macros, with a worst slack of -31,016 ps and 138,380 failing endpoints. The worst paths end at the write address of the order state's macro tiles, where one gate drives 1,024 macro pins unbuffered after 0.81 ns of logic, so the figure is dominated by fanout that placement would buffer. The run with the flow's ABC speed script spent over an hour in ABC without finishing, and the large build's synthesis had not finished when this release was cut. These paths look long for one 2,560 ps stage and are not yet timed on their own: the exposure unit's stage 8 released sums (now built for four outcomes), the execution lane's 96-bit subtract after a 3-to-1 select at S+7, the configuration unit's tag compares and version select, the notional and collar products, the read multiplexers after the macro tiles of the 65,536-deep tables, the lookup row hash between the slot register and the RAM address, and the rate unit's S+9 recurrence through the slot ahead.
 5. When a gate cancel and a client replace of one order are both within three slots ahead of an execution report, the execution lane follows only the replace. The report's own ledger change is exact, but the closure it forwards to the next two slots is wrong when the replace is rejected, the gate cancel accepted and the fill takes the leaves to zero (Design, Order table and execution lane).
 6. A `COMMIT` write waits while the audit hold is up or the previous commit's audit record has not been placed, so a stalled `m_aud` delays a commit.
 7. Only accepted gate cancels are audited. A gate cancel dropped at L (its order ended or had a cancel pending first) leaves no audit record.
@@ -104,5 +103,5 @@ The list holds every missed target, failing test and weakness found.
 11. `coid_churn_200k` (200,000 orders) stays a known issue in `make test-long` until it passes in a full run.
 12. No formal proof and no coverage measurement have been run.
 13. The `no X written` assertions of the RAM checkers cannot fire in Verilator, which is two-state.
-14. The time of `.ci/run` on a two-core machine has not been measured. Summed CPU time gives about 85 minutes before the object cache was added, and the cache shortened a sample of mutant runs from 82 to 47 seconds.
+14. `.ci/run` took 36 minutes on an 8-core machine that was also running two syntheses, with 192 CPU-minutes of user time. The tests' own build and run times add up to about 66 minutes on two cores and the mutants to about 24, so a two-core machine should need about 95 minutes against the limit of 120. It has not been measured on such a machine.
 15. `szp_exec.sv` and `szp_order_table.sv` hold about 700 lines each, more than the 600-line split that the house style asks for.
