@@ -44,14 +44,14 @@ module szp_exposure_exec_math
   localparam int unsigned COMBOS = 4;
 
   // Stage 8 registers
-  nsplit_t released_buy_split_q[COMBOS];
-  nsplit_t released_sell_split_q[COMBOS];
-  nsplit_t net_split_q;
-  nsplit_t gross_zero_split_q[2];
-  nsplit_t gross_keep_split_q[2];
-  qsplit_t position_split_q;
-  qsplit_t qty_buy_split_q[COMBOS];
-  qsplit_t qty_sell_split_q[COMBOS];
+  ncsa_t released_buy_sum_q[COMBOS];
+  ncsa_t released_sell_sum_q[COMBOS];
+  ncsa_t net_sum_q;
+  ncsa_t gross_zero_sum_q[2];
+  ncsa_t gross_keep_sum_q[2];
+  qcsa_t position_sum_q;
+  qcsa_t qty_buy_sum_q[COMBOS];
+  qcsa_t qty_sell_sum_q[COMBOS];
   logic [3:0] free_q;
   noperand_t net_after_operand_q[2];
   noperand_t net_before_operand_q[2];
@@ -105,28 +105,27 @@ module szp_exposure_exec_math
     end
   end
 
-  // Stage 8: split sums and flat tests
+  // Stage 8: carry-save sums and flat tests
   always_ff @(posedge clk) begin
     logic one_account;
     logic one_pair;
     logic one_order_pair;
-    nsplit_t sum;
-    nsplit_t gross;
-    qty_t term[6];
-    logic [5:0] negative;
-    logic flat_position;
-    logic [3:0] flat_buy;
-    logic [3:0] flat_sell;
     logic [COMBOS-1:0] one_alt;
     logic [COMBOS-1:0] own_alt;
-    notional_t one_release;
-    notional_t own_release;
-    qty_t one_qty;
-    qty_t own_qty;
+    logic one_buy;
+    logic own_buy;
+    noperand_t terms[NOTIONAL_TERMS];
+    qoperand_t qty_terms[QTY_TERMS];
+    qcsa_t position_sum;
+    logic flat_position;
+    logic [COMBOS-1:0] flat_buy;
+    logic [COMBOS-1:0] flat_sell;
 
     one_account = one_delta.exec_on && one_ahead.exec_account;
     one_pair = one_delta.exec_on && one_ahead.exec_pair;
     one_order_pair = one_delta.order_on && one_ahead.order_pair;
+    one_buy = !one_delta.release_sell;
+    own_buy = !own.release_sell;
 
     // Pick each report's release per combination. The slot one ahead was at stage 8 a cycle
     // ago, so its first accept bit is now the second and its second is decided
@@ -138,84 +137,76 @@ module szp_exposure_exec_math
 
     // Account released notional and released quantities
     for (int c = 0; c < COMBOS; c++) begin
-      one_release = nrelease(one_delta, one_alt[c]);
-      own_release = nrelease(own, own_alt[c]);
-      one_qty = qrelease(one_delta, one_alt[c]);
-      own_qty = qrelease(own, own_alt[c]);
-      sum = nterm(base_account.released_buy);
-      sum = nplus(sum, one_account && !one_delta.release_sell, one_release);
-      released_buy_split_q[c] <= nplus(sum, own.exec_on && !own.release_sell, own_release);
-      sum = nterm(base_account.released_sell);
-      sum = nplus(sum, one_account && one_delta.release_sell, one_release);
-      released_sell_split_q[c] <= nplus(sum, own.exec_on && own.release_sell, own_release);
-      qty_buy_split_q[c] <= qplus(
-          qplus(qterm(base_position.released_buy), one_pair && !one_delta.release_sell, one_qty),
-          own.exec_on && !own.release_sell,
-          own_qty
-      );
-      qty_sell_split_q[c] <= qplus(
-          qplus(qterm(base_position.released_sell), one_pair && one_delta.release_sell, one_qty),
-          own.exec_on && own.release_sell,
-          own_qty
-      );
-      own_buy_q[c] <= (own.exec_on && !own.release_sell) ? own_qty : '0;
-      own_sell_q[c] <= (own.exec_on && own.release_sell) ? own_qty : '0;
+      terms = '{default: '0};
+      terms[0] = noperand(1'b1, 1'b0, base_account.released_buy);
+      terms[1] = noperand(one_account && one_buy, 1'b0, nrelease(one_delta, one_alt[c]));
+      terms[2] = noperand(own.exec_on && own_buy, 1'b0, nrelease(own, own_alt[c]));
+      released_buy_sum_q[c] <= nreduce(terms);
+      terms[0] = noperand(1'b1, 1'b0, base_account.released_sell);
+      terms[1] = noperand(one_account && !one_buy, 1'b0, nrelease(one_delta, one_alt[c]));
+      terms[2] = noperand(own.exec_on && !own_buy, 1'b0, nrelease(own, own_alt[c]));
+      released_sell_sum_q[c] <= nreduce(terms);
+
+      qty_terms = '{default: '0};
+      qty_terms[0] = qoperand(1'b1, 1'b0, base_position.released_buy);
+      qty_terms[1] = qoperand(one_pair && one_buy, 1'b0, qrelease(one_delta, one_alt[c]));
+      qty_terms[2] = qoperand(own.exec_on && own_buy, 1'b0, qrelease(own, own_alt[c]));
+      qty_buy_sum_q[c] <= qreduce(qty_terms);
+      qty_terms[0] = qoperand(1'b1, 1'b0, base_position.released_sell);
+      qty_terms[1] = qoperand(one_pair && !one_buy, 1'b0, qrelease(one_delta, one_alt[c]));
+      qty_terms[2] = qoperand(own.exec_on && !own_buy, 1'b0, qrelease(own, own_alt[c]));
+      qty_sell_sum_q[c] <= qreduce(qty_terms);
+
+      own_buy_q[c] <= (own.exec_on && own_buy) ? qrelease(own, own_alt[c]) : '0;
+      own_sell_q[c] <= (own.exec_on && !own_buy) ? qrelease(own, own_alt[c]) : '0;
     end
 
     // Account net
-    sum = nterm(base_account.net);
-    sum = nsigned(sum, one_account && one_delta.fill_on, one_delta.fill_sell, one_delta.fill);
-    net_split_q <= nsigned(sum, own.exec_on && own.fill_on, own.fill_sell, own.fill);
+    terms = '{default: '0};
+    terms[0] = noperand(1'b1, 1'b0, base_account.net);
+    terms[1] = noperand(one_account && one_delta.fill_on, one_delta.fill_sell, one_delta.fill);
+    terms[2] = noperand(own.exec_on && own.fill_on, own.fill_sell, own.fill);
+    net_sum_q <= nreduce(terms);
 
     // Account gross per accept of the slot two ahead
     for (int a = 0; a < 2; a++) begin
-      gross = nterm(base_account.gross);
-      gross = noperand(gross, one_account && !one_zeroed[a], one_net_after);
-      gross = noperand(gross, one_account, one_net_before);
-      gross = noperand(gross, own.exec_on, own_net_before[a]);
-      gross_zero_split_q[a] <= gross;
-      gross_keep_split_q[a] <= noperand(gross, own.exec_on, own_net_after[a]);
+      terms = '{default: '0};
+      terms[0] = noperand(1'b1, 1'b0, base_account.gross);
+      terms[1] = gate_operand(one_account && !one_zeroed[a], one_net_after);
+      terms[2] = gate_operand(one_account, one_net_before);
+      terms[3] = gate_operand(own.exec_on, own_net_before[a]);
+      gross_zero_sum_q[a] <= nreduce(terms);
+      terms[4] = gate_operand(own.exec_on, own_net_after[a]);
+      gross_keep_sum_q[a] <= nreduce(terms);
     end
 
-    // Position and released quantities
-    position_split_q <= qsigned(
-        qsigned(
-            qterm(
-                base_position.position
-            ),
-            one_pair && one_delta.fill_on && !one_full,
-            one_delta.fill_sell,
-            one_delta.fill_qty
-        ),
-        own.exec_on && own.fill_on,
-        own.fill_sell,
-        own.fill_qty
-    );
+    // Position, and whether it ends flat
+    qty_terms = '{default: '0};
+    qty_terms[0] = qoperand(1'b1, 1'b0, base_position.position);
+    qty_terms[1] = qoperand(one_pair && one_delta.fill_on && !one_full, one_delta.fill_sell,
+                            one_delta.fill_qty);
+    qty_terms[2] = qoperand(own.exec_on && own.fill_on, own.fill_sell, own.fill_qty);
+    position_sum = qreduce(qty_terms);
+    position_sum_q <= position_sum;
+    flat_position = qzero(position_sum);
 
-    // Flat after this report, per combination
-    term = '{default: '0};
-    negative = '0;
-    term[0] = base_position.position;
-    term[1] = (one_pair && one_delta.fill_on && !one_full) ? one_delta.fill_qty : '0;
-    negative[1] = one_delta.fill_sell;
-    term[2] = (own.exec_on && own.fill_on) ? own.fill_qty : '0;
-    negative[2] = own.fill_sell;
-    flat_position = sum_is_zero(term, negative);
-    for (int c = 0; c < 4; c++) begin
-      term = '{default: '0};
-      negative = 6'b011100;
-      term[0] = base_order[c/2].reserved_buy;
-      term[1] = (c % 2 == 1 && one_order_pair && !one_delta.order_sell) ? one_delta.reserve_qty : '0;
-      term[2] = base_position.released_buy;
-      term[3] = (one_pair && !one_delta.release_sell) ? qrelease(one_delta, one_alt[c]) : '0;
-      term[4] = (own.exec_on && !own.release_sell) ? qrelease(own, own_alt[c]) : '0;
-      flat_buy[c] = sum_is_zero(term, negative);
-      term[0] = base_order[c/2].reserved_sell;
-      term[1] = (c % 2 == 1 && one_order_pair && one_delta.order_sell) ? one_delta.reserve_qty : '0;
-      term[2] = base_position.released_sell;
-      term[3] = (one_pair && one_delta.release_sell) ? qrelease(one_delta, one_alt[c]) : '0;
-      term[4] = (own.exec_on && own.release_sell) ? qrelease(own, own_alt[c]) : '0;
-      flat_sell[c] = sum_is_zero(term, negative);
+    // Open quantities flat after this report, per combination
+    for (int c = 0; c < COMBOS; c++) begin
+      qty_terms = '{default: '0};
+      qty_terms[0] = qoperand(1'b1, 1'b0, base_order[c/2].reserved_buy);
+      qty_terms[1] = qoperand(c % 2 == 1 && one_order_pair && !one_delta.order_sell, 1'b0,
+                              one_delta.reserve_qty);
+      qty_terms[2] = qoperand(1'b1, 1'b1, base_position.released_buy);
+      qty_terms[3] = qoperand(one_pair && one_buy, 1'b1, qrelease(one_delta, one_alt[c]));
+      qty_terms[4] = qoperand(own.exec_on && own_buy, 1'b1, qrelease(own, own_alt[c]));
+      flat_buy[c] = qzero(qreduce(qty_terms));
+      qty_terms[0] = qoperand(1'b1, 1'b0, base_order[c/2].reserved_sell);
+      qty_terms[1] = qoperand(c % 2 == 1 && one_order_pair && one_delta.order_sell, 1'b0,
+                              one_delta.reserve_qty);
+      qty_terms[2] = qoperand(1'b1, 1'b1, base_position.released_sell);
+      qty_terms[3] = qoperand(one_pair && !one_buy, 1'b1, qrelease(one_delta, one_alt[c]));
+      qty_terms[4] = qoperand(own.exec_on && !own_buy, 1'b1, qrelease(own, own_alt[c]));
+      flat_sell[c] = qzero(qreduce(qty_terms));
       free_q[c] <= own.exec_on && flat_position && flat_buy[c] && flat_sell[c];
     end
 
@@ -225,26 +216,25 @@ module szp_exposure_exec_math
     end
     for (int a = 0; a < 2; a++) net_after_q[a] <= net_after[a];
     one_zeroed_q <= one_pair ? one_zeroed : 2'b00;
-    touch_q <= own.exec_on && (own.fill_on || own.release_qty != '0
-        || own.release_qty_alt != '0);
+    touch_q <= own.exec_on && (own.fill_on || own.release_qty != '0 || own.release_qty_alt != '0);
   end
 
   // Stage 9: resolve
   always_ff @(posedge clk) begin
     for (int c = 0; c < COMBOS; c++) begin
-      released_buy_l[c] <= nresolve(released_buy_split_q[c]);
-      released_sell_l[c] <= nresolve(released_sell_split_q[c]);
-      qty_buy_l[c] <= qresolve(qty_buy_split_q[c]);
-      qty_sell_l[c] <= qresolve(qty_sell_split_q[c]);
+      released_buy_l[c] <= nsum(released_buy_sum_q[c]);
+      released_sell_l[c] <= nsum(released_sell_sum_q[c]);
+      qty_buy_l[c] <= qsum(qty_buy_sum_q[c]);
+      qty_sell_l[c] <= qsum(qty_sell_sum_q[c]);
       own_buy_l[c] <= own_buy_q[c];
       own_sell_l[c] <= own_sell_q[c];
     end
-    net_l <= nresolve(net_split_q);
+    net_l <= nsum(net_sum_q);
     for (int a = 0; a < 2; a++) begin
-      gross_zero_l[a] <= nresolve(gross_zero_split_q[a]);
-      gross_keep_l[a] <= nresolve(gross_keep_split_q[a]);
+      gross_zero_l[a] <= nsum(gross_zero_sum_q[a]);
+      gross_keep_l[a] <= nsum(gross_keep_sum_q[a]);
     end
-    position_l <= qresolve(position_split_q);
+    position_l <= qsum(position_sum_q);
     free_l <= free_q;
     for (int a = 0; a < 2; a++) net_after_l[a] <= net_after_q[a];
     one_zeroed_l <= one_zeroed_q;

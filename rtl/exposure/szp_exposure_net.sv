@@ -38,39 +38,54 @@ module szp_exposure_net
   } candidate_e;
   localparam int unsigned CANDIDATES = 7;
 
-  nsplit_t split_q[CANDIDATES];
+  ncsa_t sum_q[CANDIDATES];
   notional_t value_q[CANDIDATES];
   logic zeroed_three_q;
 
-  // Stage 6: split sums
+  // Stage 6: carry-save sums
   always_ff @(posedge clk) begin
-    nsplit_t far;
-    nsplit_t three;
-    nsplit_t two;
-    far   = NZERO;
-    far   = nplus(far, !zeroed_four, base);
-    far   = nsigned(far, !zeroed_four && fill_on[3], fill_sell[3], fill[3]);
-    three = NZERO;
-    three = nsigned(three, fill_on[1], fill_sell[1], fill[1]);
-    three = nsigned(three, fill_on[0], fill_sell[0], fill[0]);
-    two   = NZERO;
-    two   = nsigned(two, fill_on[0], fill_sell[0], fill[0]);
-    far   = nsigned(far, fill_on[2], fill_sell[2], fill[2]);
-    far   = nadd(far, three);
+    noperand_t fills[4];
+    noperand_t own;
+    noperand_t far[NOTIONAL_TERMS];
+    noperand_t three[NOTIONAL_TERMS];
+    noperand_t two[NOTIONAL_TERMS];
+    for (int j = 0; j < 4; j++) begin
+      fills[j] = noperand(fill_on[j] && (j != 3 || !zeroed_four), fill_sell[j], fill[j]);
+    end
+    own = noperand(own_fill_on, own_fill_sell, own_fill);
 
-    split_q[CAND_FAR] <= far;
-    split_q[CAND_THREE] <= three;
-    split_q[CAND_TWO] <= two;
-    split_q[CAND_FAR_FILLED] <= nsigned(far, own_fill_on, own_fill_sell, own_fill);
-    split_q[CAND_THREE_FILLED] <= nsigned(three, own_fill_on, own_fill_sell, own_fill);
-    split_q[CAND_TWO_FILLED] <= nsigned(two, own_fill_on, own_fill_sell, own_fill);
-    split_q[CAND_OWN_FILLED] <= nsigned(NZERO, own_fill_on, own_fill_sell, own_fill);
+    // Gather the fills each candidate starts from
+    far = '{default: '0};
+    far[0] = noperand(!zeroed_four, 1'b0, base);
+    far[1] = fills[3];
+    far[2] = fills[2];
+    far[3] = fills[1];
+    far[4] = fills[0];
+    three = '{default: '0};
+    three[0] = fills[1];
+    three[1] = fills[0];
+    two = '{default: '0};
+    two[0] = fills[0];
+
+    sum_q[CAND_FAR] <= nreduce(far);
+    sum_q[CAND_THREE] <= nreduce(three);
+    sum_q[CAND_TWO] <= nreduce(two);
+
+    // Add the fill of the report itself
+    far[5] = own;
+    three[2] = own;
+    two[1] = own;
+    sum_q[CAND_FAR_FILLED] <= nreduce(far);
+    sum_q[CAND_THREE_FILLED] <= nreduce(three);
+    sum_q[CAND_TWO_FILLED] <= nreduce(two);
+    sum_q[CAND_OWN_FILLED].sum <= own.bits;
+    sum_q[CAND_OWN_FILLED].carry <= notional_t'(own.carry);
   end
 
   // Stage 7: resolve
   always_ff @(posedge clk) begin
     for (int i = 0; i < CANDIDATES; i++) begin
-      value_q[i] <= nresolve(split_q[i]);
+      value_q[i] <= nsum(sum_q[i]);
     end
     zeroed_three_q <= zeroed_three;
   end

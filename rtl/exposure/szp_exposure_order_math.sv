@@ -52,15 +52,15 @@ module szp_exposure_order_math
   localparam int unsigned VARIANTS = 2;
 
   // Stage 8 registers
-  nsplit_t open_split_q[COMBOS];
-  nsplit_t net_split_q[COMBOS];
-  nsplit_t gross_split_q[COMBOS][VARIANTS];
-  qsplit_t reach_split_q[COMBOS][VARIANTS];
-  qsplit_t excess_split_q[COMBOS][VARIANTS];
-  nsplit_t buy_split_q[COMBOS];
-  nsplit_t sell_split_q[COMBOS];
-  qsplit_t qty_buy_split_q[COMBOS];
-  qsplit_t qty_sell_split_q[COMBOS];
+  nflags_t open_flags_q[COMBOS];
+  nflags_t net_flags_q[COMBOS];
+  nflags_t gross_flags_q[COMBOS][VARIANTS];
+  qflags_t reach_flags_q[COMBOS][VARIANTS];
+  qflags_t excess_flags_q[COMBOS][VARIANTS];
+  ncsa_t buy_sum_q[COMBOS];
+  ncsa_t sell_sum_q[COMBOS];
+  qcsa_t qty_buy_sum_q[COMBOS];
+  qcsa_t qty_sell_sum_q[COMBOS];
   logic present_q;
   logic unknown_account_q;
   logic evaluate_q;
@@ -100,7 +100,7 @@ module szp_exposure_order_math
         ? ledger_event.position_order : kept;
   end
 
-  // Stage 8: split sums per combination
+  // Stage 8: every check as one carry-save sum per combination, reduced to chunk flags
   always_ff @(posedge clk) begin
     logic one_account;
     logic one_pair;
@@ -110,20 +110,24 @@ module szp_exposure_order_math
     logic own_pair;
     logic after_one;
     logic sell;
-    nsplit_t released_buy;
-    nsplit_t released_sell;
-    nsplit_t net;
-    nsplit_t open_buy;
-    nsplit_t open_sell;
-    nsplit_t gross_base;
-    nsplit_t reserve;
-    qsplit_t position;
-    qsplit_t open_buy_qty;
-    qsplit_t open_sell_qty;
-    qsplit_t reach;
-    qsplit_t reserve_qty;
     logic one_alt;
     logic own_alt;
+    noperand_t reserve;
+    qoperand_t reserve_qty;
+    noperand_t open_buy[5];
+    noperand_t open_sell[5];
+    noperand_t net[3];
+    noperand_t gross[4];
+    qoperand_t open_buy_qty[5];
+    qoperand_t open_sell_qty[5];
+    qoperand_t held[2];
+    qoperand_t own_fill;
+    qoperand_t position_limit;
+    noperand_t terms[NOTIONAL_TERMS];
+    qoperand_t qty_terms[QTY_TERMS];
+    ncsa_t gross_sum;
+    qcsa_t reach;
+    qcsa_t reach_filled;
 
     one_account = one_delta.exec_on && one_ahead.exec_account;
     one_pair = one_delta.exec_on && one_ahead.exec_pair;
@@ -132,150 +136,132 @@ module szp_exposure_order_math
     own_account = exec_delta.exec_on && same_account;
     own_pair = exec_delta.exec_on && same_pair;
     sell = own.order_sell;
-    reserve = nplus(NZERO, own.order_on, own.reserve);
-    reserve_qty = qplus(QZERO, own.order_on, own.reserve_qty);
+    reserve = noperand(own.order_on, 1'b0, own.reserve);
+    reserve_qty = qoperand(own.order_on, 1'b0, own.reserve_qty);
 
-    // Net after the report of this slot
-    net = nterm(base_account_exec.net);
-    net = nsigned(net, one_account && one_delta.fill_on, one_delta.fill_sell, one_delta.fill);
-    net = nsigned(net, own_account && exec_delta.fill_on, exec_delta.fill_sell, exec_delta.fill);
+    // Net after the report of this slot, negated for a sell
+    net[0] = noperand(1'b1, sell, base_account_exec.net);
+    net[1] = noperand(one_account && one_delta.fill_on, one_delta.fill_sell ^ sell, one_delta.fill);
+    net[2] =
+        noperand(own_account && exec_delta.fill_on, exec_delta.fill_sell ^ sell, exec_delta.fill);
 
-    // Position after the report of this slot, with and without its fill
-    position = qterm(base_position_exec.position);
-    position = qsigned(position, one_pair && one_delta.fill_on && !one_full, one_delta.fill_sell,
+    // Position after the report of this slot, negated for a sell, with its fill apart
+    held[0] = qoperand(1'b1, sell, base_position_exec.position);
+    held[1] = qoperand(one_pair && one_delta.fill_on && !one_full, one_delta.fill_sell ^ sell,
                        one_delta.fill_qty);
+    own_fill =
+        qoperand(own_pair && exec_delta.fill_on, exec_delta.fill_sell ^ sell, exec_delta.fill_qty);
+
+    position_limit = qoperand(1'b1, 1'b1, qwiden(sell ? max_short : max_long));
+
+    // Gross operands of the report one ahead
+    gross[0] = noperand(1'b1, 1'b0, base_account_exec.gross);
+    gross[2] = gate_operand(one_account, one_net_before);
 
     for (int c = 0; c < COMBOS; c++) begin
       after_one = (c % 2) == 1;
-
-      // Released notional after the report of this slot, with the replace variants taken
       one_alt = (one_delta.release_alt_on[0] && c[1]) || (one_delta.release_alt_on[1] && one_accept);
       own_alt = (exec_delta.release_alt_on[0] && c[0]) || (exec_delta.release_alt_on[1] && c[1]);
-      released_buy = nterm(base_account_exec.released_buy);
-      released_buy = nplus(released_buy, one_account && !one_delta.release_sell,
-                           nrelease(one_delta, one_alt));
-      released_buy = nplus(released_buy, own_account && !exec_delta.release_sell,
-                           nrelease(exec_delta, own_alt));
-      released_sell = nterm(base_account_exec.released_sell);
-      released_sell = nplus(released_sell, one_account && one_delta.release_sell,
-                            nrelease(one_delta, one_alt));
-      released_sell = nplus(released_sell, own_account && exec_delta.release_sell,
-                            nrelease(exec_delta, own_alt));
 
-      // Open notional
-      open_buy = nterm(base_account_order[c/2].reserved_buy);
-      open_buy = nplus(open_buy, after_one && one_order_account && !one_delta.order_sell,
-                       one_delta.reserve);
-      open_buy = nsub(open_buy, released_buy);
-      open_sell = nterm(base_account_order[c/2].reserved_sell);
-      open_sell = nplus(open_sell, after_one && one_order_account && one_delta.order_sell,
-                        one_delta.reserve);
-      open_sell = nsub(open_sell, released_sell);
+      // Open notional after the report of this slot, with the replace variants taken
+      open_buy[0] = noperand(1'b1, 1'b0, base_account_order[c/2].reserved_buy);
+      open_buy[1] = noperand(after_one && one_order_account && !one_delta.order_sell, 1'b0,
+                             one_delta.reserve);
+      open_buy[2] = noperand(1'b1, 1'b1, base_account_exec.released_buy);
+      open_buy[3] =
+          noperand(one_account && !one_delta.release_sell, 1'b1, nrelease(one_delta, one_alt));
+      open_buy[4] =
+          noperand(own_account && !exec_delta.release_sell, 1'b1, nrelease(exec_delta, own_alt));
+      open_sell[0] = noperand(1'b1, 1'b0, base_account_order[c/2].reserved_sell);
+      open_sell[1] =
+          noperand(after_one && one_order_account && one_delta.order_sell, 1'b0, one_delta.reserve);
+      open_sell[2] = noperand(1'b1, 1'b1, base_account_exec.released_sell);
+      open_sell[3] =
+          noperand(one_account && one_delta.release_sell, 1'b1, nrelease(one_delta, one_alt));
+      open_sell[4] =
+          noperand(own_account && exec_delta.release_sell, 1'b1, nrelease(exec_delta, own_alt));
 
-      // New reservations if this order is accepted
-      buy_split_q[c] <= nadd(
-          nterm(
-              base_account_order[c/2].reserved_buy
-          ),
-          nplus(
-              nplus(
-                  NZERO, after_one && one_order_account && !one_delta.order_sell, one_delta.reserve
-              ),
-              !sell,
-              reserve_term(
-                  own))
-      );
-      sell_split_q[c] <= nadd(
-          nterm(
-              base_account_order[c/2].reserved_sell
-          ),
-          nplus(
-              nplus(
-                  NZERO, after_one && one_order_account && one_delta.order_sell, one_delta.reserve
-              ),
-              sell,
-              reserve_term(
-                  own))
-      );
+      // Open check
+      terms = '{default: '0};
+      for (int i = 0; i < 5; i++) terms[i] = sell ? open_sell[i] : open_buy[i];
+      terms[5] = reserve;
+      terms[6] = noperand(1'b1, 1'b1, sell ? limits.open_sell : limits.open_buy);
+      open_flags_q[c] <= nflags(nreduce(terms));
 
-      // Open, net and gross checks
-      open_split_q[c] <= nsub(
-          nadd(
-              sell ? open_sell : open_buy, reserve
-          ),
-          nterm(
-              sell ? limits.open_sell : limits.open_buy)
+      // Net check
+      terms[6] = noperand(1'b1, 1'b1, sell ? limits.net_short : limits.net_long);
+      for (int i = 0; i < 3; i++) terms[7+i] = net[i];
+      net_flags_q[c] <= nflags(nreduce(terms));
+
+      // Gross check, with and without the report's own entry
+      gross[1] = gate_operand(one_account && !one_zeroed[c/2], one_net_after);
+      gross[3] = gate_operand(own_account, exec_net_before[c/2]);
+      terms = '{default: '0};
+      for (int i = 0; i < 5; i++) begin
+        terms[i]   = open_buy[i];
+        terms[5+i] = open_sell[i];
+      end
+      for (int i = 0; i < 4; i++) terms[10+i] = gross[i];
+      terms[14] = reserve;
+      terms[15] = noperand(1'b1, 1'b1, limits.gross);
+      gross_sum = nreduce(terms);
+      gross_flags_q[c][0] <= nflags(
+          naccumulate(gross_sum, gate_operand(own_account, exec_net_after[c/2]))
       );
-      net_split_q[c] <= sell ? nsub(
-          nsub(nadd(open_sell, reserve), net), nterm(limits.net_short)
-      ) : nsub(
-          nadd(nadd(net, open_buy), reserve), nterm(limits.net_long)
-      );
-      gross_base = nterm(base_account_exec.gross);
-      gross_base = noperand(gross_base, one_account && !one_zeroed[c/2], one_net_after);
-      gross_base = noperand(gross_base, one_account, one_net_before);
-      gross_base = noperand(gross_base, own_account, exec_net_before[c/2]);
-      gross_base =
-          nsub(nadd(nadd(nadd(gross_base, open_buy), open_sell), reserve), nterm(limits.gross));
-      gross_split_q[c][0] <= noperand(gross_base, own_account, exec_net_after[c/2]);
-      gross_split_q[c][1] <= gross_base;
+      gross_flags_q[c][1] <= nflags(gross_sum);
 
       // Open quantities and the risk-reducing reach of the order
-      open_buy_qty = qterm(base_position_order[c/2].reserved_buy);
-      open_buy_qty = qplus(open_buy_qty, after_one && one_order_pair && !one_delta.order_sell,
-                           one_delta.reserve_qty);
-      open_buy_qty = qminus(open_buy_qty, 1'b1, base_position_exec.released_buy);
-      open_buy_qty = qminus(open_buy_qty, one_pair && !one_delta.release_sell,
-                            qrelease(one_delta, one_alt));
-      open_buy_qty = qminus(open_buy_qty, own_pair && !exec_delta.release_sell,
-                            qrelease(exec_delta, own_alt));
-      open_sell_qty = qterm(base_position_order[c/2].reserved_sell);
-      open_sell_qty = qplus(open_sell_qty, after_one && one_order_pair && one_delta.order_sell,
-                            one_delta.reserve_qty);
-      open_sell_qty = qminus(open_sell_qty, 1'b1, base_position_exec.released_sell);
-      open_sell_qty = qminus(open_sell_qty, one_pair && one_delta.release_sell,
-                             qrelease(one_delta, one_alt));
-      open_sell_qty = qminus(open_sell_qty, own_pair && exec_delta.release_sell,
-                             qrelease(exec_delta, own_alt));
-      for (int v = 0; v < VARIANTS; v++) begin
-        qsplit_t held;
-        held = qsigned(
-          position,
-          own_pair && exec_delta.fill_on && v == 0,
-          exec_delta.fill_sell,
-          exec_delta.fill_qty
-        );
-        reach = sell ? qsub(qadd(open_sell_qty, reserve_qty), held) :
-            qadd(qadd(held, open_buy_qty), reserve_qty);
-        reach_split_q[c][v]  <= reach;
-        excess_split_q[c][v] <= qsub(reach, qterm(qwiden(sell ? max_short : max_long)));
-      end
+      open_buy_qty[0] = qoperand(1'b1, 1'b0, base_position_order[c/2].reserved_buy);
+      open_buy_qty[1] = qoperand(after_one && one_order_pair && !one_delta.order_sell, 1'b0,
+                                 one_delta.reserve_qty);
+      open_buy_qty[2] = qoperand(1'b1, 1'b1, base_position_exec.released_buy);
+      open_buy_qty[3] =
+          qoperand(one_pair && !one_delta.release_sell, 1'b1, qrelease(one_delta, one_alt));
+      open_buy_qty[4] =
+          qoperand(own_pair && !exec_delta.release_sell, 1'b1, qrelease(exec_delta, own_alt));
+      open_sell_qty[0] = qoperand(1'b1, 1'b0, base_position_order[c/2].reserved_sell);
+      open_sell_qty[1] = qoperand(after_one && one_order_pair && one_delta.order_sell, 1'b0,
+                                  one_delta.reserve_qty);
+      open_sell_qty[2] = qoperand(1'b1, 1'b1, base_position_exec.released_sell);
+      open_sell_qty[3] =
+          qoperand(one_pair && one_delta.release_sell, 1'b1, qrelease(one_delta, one_alt));
+      open_sell_qty[4] =
+          qoperand(own_pair && exec_delta.release_sell, 1'b1, qrelease(exec_delta, own_alt));
+      qty_terms = '{default: '0};
+      for (int i = 0; i < 5; i++) qty_terms[i] = sell ? open_sell_qty[i] : open_buy_qty[i];
+      qty_terms[5] = reserve_qty;
+      qty_terms[6] = held[0];
+      qty_terms[7] = held[1];
+      reach = qreduce(qty_terms);
+      reach_filled = qaccumulate(reach, own_fill);
+      reach_flags_q[c][0]  <= qflags(reach_filled);
+      reach_flags_q[c][1]  <= qflags(reach);
+      excess_flags_q[c][0] <= qflags(qaccumulate(reach_filled, position_limit));
+      excess_flags_q[c][1] <= qflags(qaccumulate(reach, position_limit));
+
+      // New reservations if this order is accepted
+      terms = '{default: '0};
+      terms[0] = open_buy[0];
+      terms[1] = open_buy[1];
+      terms[2] = noperand(!sell && own.order_on, 1'b0, own.reserve);
+      buy_sum_q[c] <= nreduce(terms);
+      terms[0] = open_sell[0];
+      terms[1] = open_sell[1];
+      terms[2] = noperand(sell && own.order_on, 1'b0, own.reserve);
+      sell_sum_q[c] <= nreduce(terms);
 
       // New open quantities if this order is accepted
-      qty_buy_split_q[c] <= qplus(
-          qplus(
-              qplus(
-                  QZERO, !(one_pair && one_zeroed[c/2]), base_position_order[c/2].reserved_buy
-              ),
-              after_one && one_order_pair && !one_delta.order_sell,
-              one_delta.reserve_qty
-          ),
-          !sell,
-          own_qty(
-              own)
-      );
-      qty_sell_split_q[c] <= qplus(
-          qplus(
-              qplus(
-                  QZERO, !(one_pair && one_zeroed[c/2]), base_position_order[c/2].reserved_sell
-              ),
-              after_one && one_order_pair && one_delta.order_sell,
-              one_delta.reserve_qty
-          ),
-          sell,
-          own_qty(
-              own)
-      );
+      qty_terms = '{default: '0};
+      qty_terms[0] =
+          qoperand(!(one_pair && one_zeroed[c/2]), 1'b0, base_position_order[c/2].reserved_buy);
+      qty_terms[1] = open_buy_qty[1];
+      qty_terms[2] = qoperand(!sell && own.order_on, 1'b0, own.reserve_qty);
+      qty_buy_sum_q[c] <= qreduce(qty_terms);
+      qty_terms[0] =
+          qoperand(!(one_pair && one_zeroed[c/2]), 1'b0, base_position_order[c/2].reserved_sell);
+      qty_terms[1] = open_sell_qty[1];
+      qty_terms[2] = qoperand(sell && own.order_on, 1'b0, own.reserve_qty);
+      qty_sell_sum_q[c] <= qreduce(qty_terms);
     end
 
     present_q <= present;
@@ -286,18 +272,14 @@ module szp_exposure_order_math
     own_sell_q <= sell ? own_qty(own) : '0;
   end
 
-  // Reservation of this order, zero when it reserves nothing
+  // Quantity this order reserves, zero when it reserves nothing
   // verilator lint_off UNUSEDSIGNAL
-  function automatic notional_t reserve_term(input slot_delta_t delta);
-    reserve_term = delta.order_on ? delta.reserve : '0;
-  endfunction
-
   function automatic qty_t own_qty(input slot_delta_t delta);
     own_qty = delta.order_on ? delta.reserve_qty : '0;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Stage 9: resolve and rank the failing checks
+  // Stage 9: signs from the chunk flags, then the failing check of lowest code
   always_comb begin
     logic gross_zeroed;
     logic reducing;
@@ -309,11 +291,11 @@ module szp_exposure_order_math
     for (int c = 0; c < COMBOS; c++) begin
       gross_zeroed = exec_free[c] || exec_full;
       variant = exec_full;
-      reducing = !qpositive(qresolve(reach_split_q[c][variant]));
-      open_fail = npositive(nresolve(open_split_q[c]));
-      net_fail = npositive(nresolve(net_split_q[c]));
-      gross_fail = npositive(nresolve(gross_split_q[c][gross_zeroed]));
-      position_fail = qpositive(qresolve(excess_split_q[c][variant]));
+      reducing = !qpositive(reach_flags_q[c][variant]);
+      open_fail = npositive(open_flags_q[c]);
+      net_fail = npositive(net_flags_q[c]);
+      gross_fail = npositive(gross_flags_q[c][gross_zeroed]);
+      position_fail = qpositive(excess_flags_q[c][variant]);
       if (!present_q) begin
         reason[c] = REASON_NONE;
       end else if (unknown_account_q) begin
@@ -337,10 +319,10 @@ module szp_exposure_order_math
   // Stage 9: resolve the new reservations
   always_ff @(posedge clk) begin
     for (int c = 0; c < COMBOS; c++) begin
-      buy_l[c] <= nresolve(buy_split_q[c]);
-      sell_l[c] <= nresolve(sell_split_q[c]);
-      qty_buy_l[c] <= qresolve(qty_buy_split_q[c]);
-      qty_sell_l[c] <= qresolve(qty_sell_split_q[c]);
+      buy_l[c] <= nsum(buy_sum_q[c]);
+      sell_l[c] <= nsum(sell_sum_q[c]);
+      qty_buy_l[c] <= qsum(qty_buy_sum_q[c]);
+      qty_sell_l[c] <= qsum(qty_sell_sum_q[c]);
     end
     own_buy_l  <= own_buy_q;
     own_sell_l <= own_sell_q;

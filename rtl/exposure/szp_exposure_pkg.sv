@@ -125,11 +125,27 @@ package szp_exposure_pkg;
     qty_t fill_qty;
   } slot_delta_t;
 
-  // A signed addend held as bits plus a carry, so that a negation needs no carry chain
+  // A term held as bits plus a carry-in, so that a negation needs no carry chain
   typedef struct packed {
     notional_t bits;
     logic carry;
   } noperand_t;
+
+  typedef struct packed {
+    qty_t bits;
+    logic carry;
+  } qoperand_t;
+
+  // Carry-save sums, resolved by one add in the next stage
+  typedef struct packed {
+    notional_t sum;
+    notional_t carry;
+  } ncsa_t;
+
+  typedef struct packed {
+    qty_t sum;
+    qty_t carry;
+  } qcsa_t;
 
   // Account limits as the exposure checks use them
   typedef struct packed {
@@ -152,8 +168,32 @@ package szp_exposure_pkg;
     logic [LEDGER_QTY_W-QTY_LOW_W-1:0]   high;
   } qsplit_t;
 
-  localparam nsplit_t NZERO = '0;
-  localparam qsplit_t QZERO = '0;
+  // Operands of one carry-save reduction
+  localparam int unsigned NOTIONAL_TERMS = 16;
+  localparam int unsigned QTY_TERMS = 8;
+
+  // Chunks of a sign test
+  localparam int unsigned NOTIONAL_CHUNK_W = 13;
+  localparam int unsigned NOTIONAL_CHUNKS = LEDGER_NOTIONAL_W / NOTIONAL_CHUNK_W;
+  localparam int unsigned QTY_CHUNK_W = 11;
+  localparam int unsigned QTY_CHUNKS = LEDGER_QTY_W / QTY_CHUNK_W;
+
+  // Chunk sums of a carry-save value, each taken with a carry-in of zero
+  typedef struct packed {
+    logic [NOTIONAL_CHUNKS-1:0] carry_out;
+    logic [NOTIONAL_CHUNKS-1:0] ones;
+    logic [NOTIONAL_CHUNKS-1:0] zero;
+    logic top;
+    logic top_rest_ones;
+  } nflags_t;
+
+  typedef struct packed {
+    logic [QTY_CHUNKS-1:0] carry_out;
+    logic [QTY_CHUNKS-1:0] ones;
+    logic [QTY_CHUNKS-1:0] zero;
+    logic top;
+    logic top_rest_ones;
+  } qflags_t;
 
   // Notional split terms
   function automatic nsplit_t nterm(input notional_t value);
@@ -161,35 +201,9 @@ package szp_exposure_pkg;
     nterm.high = value[LEDGER_NOTIONAL_W-1:NOTIONAL_LOW_W];
   endfunction
 
-  function automatic nsplit_t nadd(input nsplit_t a, input nsplit_t b);
-    nadd.low  = a.low + b.low;
-    nadd.high = a.high + b.high;
-  endfunction
-
   function automatic nsplit_t nsub(input nsplit_t a, input nsplit_t b);
     nsub.low  = a.low - b.low;
     nsub.high = a.high - b.high;
-  endfunction
-
-  function automatic nsplit_t nplus(input nsplit_t a, input logic on, input notional_t value);
-    nplus = on ? nadd(a, nterm(value)) : a;
-  endfunction
-
-  function automatic nsplit_t nminus(input nsplit_t a, input logic on, input notional_t value);
-    nminus = on ? nsub(a, nterm(value)) : a;
-  endfunction
-
-  // Add a signed amount given as magnitude and sign
-  function automatic nsplit_t nsigned(input nsplit_t a, input logic on, input logic negative,
-                                      input notional_t amount);
-    nsigned = on ? (negative ? nsub(a, nterm(amount)) : nadd(a, nterm(amount))) : a;
-  endfunction
-
-  function automatic nsplit_t noperand(input nsplit_t a, input logic on, input noperand_t operand);
-    nsplit_t term;
-    term = nterm(operand.bits);
-    term.low = term.low + $signed({{(NOTIONAL_LOW_W + GUARD_W - 1) {1'b0}}, operand.carry});
-    noperand = on ? nadd(a, term) : a;
   endfunction
 
   function automatic notional_t nresolve(input nsplit_t sum);
@@ -205,27 +219,9 @@ package szp_exposure_pkg;
     qterm.high = value[LEDGER_QTY_W-1:QTY_LOW_W];
   endfunction
 
-  function automatic qsplit_t qadd(input qsplit_t a, input qsplit_t b);
-    qadd.low  = a.low + b.low;
-    qadd.high = a.high + b.high;
-  endfunction
-
   function automatic qsplit_t qsub(input qsplit_t a, input qsplit_t b);
     qsub.low  = a.low - b.low;
     qsub.high = a.high - b.high;
-  endfunction
-
-  function automatic qsplit_t qplus(input qsplit_t a, input logic on, input qty_t value);
-    qplus = on ? qadd(a, qterm(value)) : a;
-  endfunction
-
-  function automatic qsplit_t qminus(input qsplit_t a, input logic on, input qty_t value);
-    qminus = on ? qsub(a, qterm(value)) : a;
-  endfunction
-
-  function automatic qsplit_t qsigned(input qsplit_t a, input logic on, input logic negative,
-                                      input qty_t amount);
-    qsigned = on ? (negative ? qsub(a, qterm(amount)) : qadd(a, qterm(amount))) : a;
   endfunction
 
   function automatic qty_t qresolve(input qsplit_t sum);
@@ -233,6 +229,18 @@ package szp_exposure_pkg;
     high = sum.high + {{(LEDGER_QTY_W - QTY_LOW_W - GUARD_W) {sum.low[QTY_LOW_W+GUARD_W-1]}},
                        sum.low[QTY_LOW_W+GUARD_W-1:QTY_LOW_W]};
     qresolve = {high, sum.low[QTY_LOW_W-1:0]};
+  endfunction
+
+  // Operand of an amount that is added, subtracted or left out
+  function automatic noperand_t noperand(input logic on, input logic negative,
+                                         input notional_t amount);
+    noperand.bits  = on ? (negative ? ~amount : amount) : '0;
+    noperand.carry = on && negative;
+  endfunction
+
+  function automatic qoperand_t qoperand(input logic on, input logic negative, input qty_t amount);
+    qoperand.bits  = on ? (negative ? ~amount : amount) : '0;
+    qoperand.carry = on && negative;
   endfunction
 
   // Operand forms of plus and minus a magnitude
@@ -246,53 +254,149 @@ package szp_exposure_pkg;
     negative_abs_operand.carry = ~value[LEDGER_NOTIONAL_W-1];
   endfunction
 
-  // Carry-save step and a zero test of a two-vector sum without carry propagation
-  function automatic logic [2*LEDGER_QTY_W-1:0] compress(input qty_t a, input qty_t b,
-                                                         input qty_t c);
-    qty_t sum;
-    qty_t carry;
-    sum = a ^ b ^ c;
-    carry = {
-      (a[LEDGER_QTY_W-2:0] & b[LEDGER_QTY_W-2:0]) | (a[LEDGER_QTY_W-2:0] & c[LEDGER_QTY_W-2:0])
-             | (b[LEDGER_QTY_W-2:0] & c[LEDGER_QTY_W-2:0]),
-      1'b0
-    };
-    compress = {sum, carry};
+  function automatic noperand_t gate_operand(input logic on, input noperand_t operand);
+    gate_operand = on ? operand : '0;
   endfunction
 
-  function automatic logic pair_is_zero(input qty_t a, input qty_t b);
+  // One 3:2 compressor level. Bit 0 of its carry is free and takes a carry-in.
+  function automatic ncsa_t ncompress(input notional_t a, input notional_t b, input notional_t c,
+                                      input logic carry_in);
+    logic [LEDGER_NOTIONAL_W-2:0] majority;
+    majority = (a[LEDGER_NOTIONAL_W-2:0] & b[LEDGER_NOTIONAL_W-2:0]) | (a[LEDGER_NOTIONAL_W-2:0] & c[LEDGER_NOTIONAL_W-2:0])
+        | (b[LEDGER_NOTIONAL_W-2:0] & c[LEDGER_NOTIONAL_W-2:0]);
+    ncompress.sum = a ^ b ^ c;
+    ncompress.carry = {majority, carry_in};
+  endfunction
+
+  function automatic qcsa_t qcompress(input qty_t a, input qty_t b, input qty_t c,
+                                      input logic carry_in);
+    logic [LEDGER_QTY_W-2:0] majority;
+    majority = (a[LEDGER_QTY_W-2:0] & b[LEDGER_QTY_W-2:0]) | (a[LEDGER_QTY_W-2:0] & c[LEDGER_QTY_W-2:0])
+        | (b[LEDGER_QTY_W-2:0] & c[LEDGER_QTY_W-2:0]);
+    qcompress.sum = a ^ b ^ c;
+    qcompress.carry = {majority, carry_in};
+  endfunction
+
+  // Add one operand to a carry-save sum
+  function automatic ncsa_t naccumulate(input ncsa_t value, input noperand_t operand);
+    naccumulate = ncompress(value.sum, value.carry, operand.bits, operand.carry);
+  endfunction
+
+  function automatic qcsa_t qaccumulate(input qcsa_t value, input qoperand_t operand);
+    qaccumulate = qcompress(value.sum, value.carry, operand.bits, operand.carry);
+  endfunction
+
+  // Reduce the operands in a queue of 3:2 steps, which gives the depth of a Wallace tree. Two
+  // zero rows lead, so that there is one step, and one free carry bit, for every operand.
+  function automatic ncsa_t nreduce(input noperand_t operand[NOTIONAL_TERMS]);
+    notional_t row[3*NOTIONAL_TERMS+2];
+    ncsa_t step;
+    row[0] = '0;
+    row[1] = '0;
+    for (int i = 0; i < NOTIONAL_TERMS; i++) begin
+      row[i+2] = operand[i].bits;
+    end
+    for (int s = 0; s < NOTIONAL_TERMS; s++) begin
+      step = ncompress(row[3*s], row[3*s+1], row[3*s+2], operand[s].carry);
+      row[NOTIONAL_TERMS+2+2*s] = step.sum;
+      row[NOTIONAL_TERMS+3+2*s] = step.carry;
+    end
+    nreduce.sum   = row[3*NOTIONAL_TERMS];
+    nreduce.carry = row[3*NOTIONAL_TERMS+1];
+  endfunction
+
+  function automatic qcsa_t qreduce(input qoperand_t operand[QTY_TERMS]);
+    qty_t  row[3*QTY_TERMS+2];
+    qcsa_t step;
+    row[0] = '0;
+    row[1] = '0;
+    for (int i = 0; i < QTY_TERMS; i++) begin
+      row[i+2] = operand[i].bits;
+    end
+    for (int s = 0; s < QTY_TERMS; s++) begin
+      step = qcompress(row[3*s], row[3*s+1], row[3*s+2], operand[s].carry);
+      row[QTY_TERMS+2+2*s] = step.sum;
+      row[QTY_TERMS+3+2*s] = step.carry;
+    end
+    qreduce.sum   = row[3*QTY_TERMS];
+    qreduce.carry = row[3*QTY_TERMS+1];
+  endfunction
+
+  // Final add of a carry-save sum
+  function automatic notional_t nsum(input ncsa_t value);
+    nsum = value.sum + value.carry;
+  endfunction
+
+  function automatic qty_t qsum(input qcsa_t value);
+    qsum = value.sum + value.carry;
+  endfunction
+
+  // Zero test of a carry-save sum without carry propagation
+  function automatic logic qzero(input qcsa_t value);
     qty_t toggle;
     logic [LEDGER_QTY_W-2:0] generate_or;
-    toggle = a ^ b;
-    generate_or = a[LEDGER_QTY_W-2:0] | b[LEDGER_QTY_W-2:0];
-    pair_is_zero = (toggle == {generate_or, 1'b0});
+    toggle = value.sum ^ value.carry;
+    generate_or = value.sum[LEDGER_QTY_W-2:0] | value.carry[LEDGER_QTY_W-2:0];
+    qzero = (toggle == {generate_or, 1'b0});
   endfunction
 
-  // Zero test of up to six signed quantity terms, each given as value and sign
-  function automatic logic sum_is_zero(input qty_t value[6], input logic [5:0] negative);
-    qty_t term[6];
-    qty_t correction;
-    logic [2*LEDGER_QTY_W-1:0] level_a;
-    logic [2*LEDGER_QTY_W-1:0] level_b;
-    logic [2*LEDGER_QTY_W-1:0] level_c;
-    logic [2*LEDGER_QTY_W-1:0] level_d;
-    correction = '0;
-    for (int i = 0; i < 6; i++) begin
-      term[i] = negative[i] ? ~value[i] : value[i];
-      correction = correction + qty_t'(negative[i]);
+  // Chunk flags of a carry-save sum, for a sign test in the next stage
+  function automatic nflags_t nflags(input ncsa_t value);
+    logic [NOTIONAL_CHUNK_W:0] chunk;
+    chunk = '0;
+    for (int k = 0; k < NOTIONAL_CHUNKS; k++) begin
+      chunk = {1'b0, value.sum[k*NOTIONAL_CHUNK_W+:NOTIONAL_CHUNK_W]}
+          + {1'b0, value.carry[k*NOTIONAL_CHUNK_W+:NOTIONAL_CHUNK_W]};
+      nflags.carry_out[k] = chunk[NOTIONAL_CHUNK_W];
+      nflags.ones[k] = &chunk[NOTIONAL_CHUNK_W-1:0];
+      nflags.zero[k] = chunk[NOTIONAL_CHUNK_W-1:0] == '0;
     end
-    level_a = compress(term[0], term[1], term[2]);
-    level_b = compress(term[3], term[4], term[5]);
-    level_c = compress(
-        level_a[2*LEDGER_QTY_W-1:LEDGER_QTY_W],
-        level_a[LEDGER_QTY_W-1:0],
-        level_b[2*LEDGER_QTY_W-1:LEDGER_QTY_W]
-    );
-    level_d = compress(level_c[2*LEDGER_QTY_W-1:LEDGER_QTY_W], level_c[LEDGER_QTY_W-1:0],
-                       level_b[LEDGER_QTY_W-1:0]);
-    level_d =
-        compress(level_d[2*LEDGER_QTY_W-1:LEDGER_QTY_W], level_d[LEDGER_QTY_W-1:0], correction);
-    sum_is_zero = pair_is_zero(level_d[2*LEDGER_QTY_W-1:LEDGER_QTY_W], level_d[LEDGER_QTY_W-1:0]);
+    nflags.top = chunk[NOTIONAL_CHUNK_W-1];
+    nflags.top_rest_ones = &chunk[NOTIONAL_CHUNK_W-2:0];
+  endfunction
+
+  function automatic qflags_t qflags(input qcsa_t value);
+    logic [QTY_CHUNK_W:0] chunk;
+    chunk = '0;
+    for (int k = 0; k < QTY_CHUNKS; k++) begin
+      chunk = {1'b0, value.sum[k*QTY_CHUNK_W+:QTY_CHUNK_W]}
+          + {1'b0, value.carry[k*QTY_CHUNK_W+:QTY_CHUNK_W]};
+      qflags.carry_out[k] = chunk[QTY_CHUNK_W];
+      qflags.ones[k] = &chunk[QTY_CHUNK_W-1:0];
+      qflags.zero[k] = chunk[QTY_CHUNK_W-1:0] == '0;
+    end
+    qflags.top = chunk[QTY_CHUNK_W-1];
+    qflags.top_rest_ones = &chunk[QTY_CHUNK_W-2:0];
+  endfunction
+
+  // Strict positivity from the chunk flags. A chunk that is all ones becomes zero and passes
+  // the carry on; the top bit flips when the bits below it are all ones.
+  function automatic logic npositive(input nflags_t flags);
+    logic [NOTIONAL_CHUNKS:0] carry;
+    logic zero;
+    logic top;
+    carry[0] = 1'b0;
+    zero = 1'b1;
+    for (int k = 0; k < NOTIONAL_CHUNKS; k++) begin
+      zero = zero && (carry[k] ? flags.ones[k] : flags.zero[k]);
+      carry[k+1] = flags.carry_out[k] || (flags.ones[k] && carry[k]);
+    end
+    top = carry[NOTIONAL_CHUNKS-1] ? (flags.top ^ flags.top_rest_ones) : flags.top;
+    npositive = !top && !zero;
+  endfunction
+
+  function automatic logic qpositive(input qflags_t flags);
+    logic [QTY_CHUNKS:0] carry;
+    logic zero;
+    logic top;
+    carry[0] = 1'b0;
+    zero = 1'b1;
+    for (int k = 0; k < QTY_CHUNKS; k++) begin
+      zero = zero && (carry[k] ? flags.ones[k] : flags.zero[k]);
+      carry[k+1] = flags.carry_out[k] || (flags.ones[k] && carry[k]);
+    end
+    top = carry[QTY_CHUNKS-1] ? (flags.top ^ flags.top_rest_ones) : flags.top;
+    qpositive = !top && !zero;
   endfunction
 
   // Release of a report when the replace it depends on is accepted or not
@@ -313,15 +417,6 @@ package szp_exposure_pkg;
 
   function automatic notional_t nwiden(input logic [NOTIONAL_W-1:0] value);
     nwiden = {{(LEDGER_NOTIONAL_W - NOTIONAL_W) {1'b0}}, value};
-  endfunction
-
-  // Sign and strict positivity of a resolved sum
-  function automatic logic npositive(input notional_t value);
-    npositive = !value[LEDGER_NOTIONAL_W-1] && (value != '0);
-  endfunction
-
-  function automatic logic qpositive(input qty_t value);
-    qpositive = !value[LEDGER_QTY_W-1] && (value != '0);
   endfunction
 
 endpackage
