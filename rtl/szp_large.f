@@ -33,9 +33,11 @@ rtl/egress/szp_decision.sv
 rtl/egress/szp_egress_queue.sv
 rtl/egress/szp_egress.sv
 rtl/egress/szp_egress_cancel.sv
+rtl/lookup/szp_cuckoo_writes.sv
 rtl/lookup/szp_cuckoo_core.sv
 rtl/lookup/szp_lookup_freelist.sv
 rtl/lookup/szp_lookup_instr.sv
+rtl/lookup/szp_lookup_coid_location.sv
 rtl/lookup/szp_lookup_coid.sv
 rtl/lookup/szp_lookup_ai.sv
 rtl/lookup/szp_lookup.sv

@@ -20,6 +20,7 @@ rtl/sva/szp_exec_chk.sv
 rtl/sva/szp_cuckoo_core_chk.sv
 rtl/sva/szp_lookup_freelist_chk.sv
 rtl/sva/szp_lookup_coid_chk.sv
+rtl/sva/szp_lookup_coid_location_chk.sv
 rtl/sva/szp_lookup_ai_chk.sv
 rtl/sva/szp_lookup_chk.sv
 rtl/sva/szp_kill_chk.sv

@@ -369,127 +369,35 @@ module szp_cuckoo_core
     else events_last <= events;
   end
 
-  // Arbitrate the RAM write ports
-  logic [SLOTS-1:0] port_used;
-  logic remove_now;
-  logic [CAM_DEPTH-1:0] cam_superseded;
-  logic [CAM_DEPTH-1:0] cam_drain;
-  logic cam_add;
-  logic [$clog2(CAM_DEPTH)-1:0] cam_free;
-  logic cam_free_found;
-
-  always_comb begin
-    // Find the writer of each port
-    logic [1:0][SLOTS-1:0] insert_hit;
-    logic [SLOTS-1:0] move_hit;
-    logic [SLOTS-1:0] remove_hit;
-    logic [SLOTS-1:0] drain_used;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      for (int unsigned port = 0; port < 2; port++) begin
-        insert_hit[port][slot] = insert_target[port].valid && !insert_target[port].stash &&
-            slot_of(insert_target[port].way, insert_target[port].pos) == slot;
-      end
-      move_hit[slot] = move_valid && slot_of(move_way, move_pos) == slot;
-      remove_hit[slot] = events.remove.valid &&
-          slot_of(events.remove.way, events.remove.pos) == slot;
-      port_used[slot] = insert_hit[0][slot] || insert_hit[1][slot] || move_hit[slot];
-    end
-
-    // Clear a removed row now when its port is free
-    remove_now = |(remove_hit & ~port_used);
-    cam_add = events.remove.valid && !remove_now;
-    drain_used = port_used | remove_hit;
-
-    // Drop parked removals that a write overtook
-    for (int unsigned index = 0; index < CAM_DEPTH; index++) begin
-      cam_superseded[index] = 1'b0;
-      for (int unsigned port = 0; port < 2; port++) begin
-        if (target_hits(
-                insert_target[port], cam_way[index], cam_pos[index], widen(cam_row[index])
-            )) begin
-          cam_superseded[index] = 1'b1;
-        end
-      end
-      if (move_valid && move_way == cam_way[index] && move_pos == cam_pos[index]
-          && move_row == cam_row[index]) begin
-        cam_superseded[index] = 1'b1;
-      end
-      cam_superseded[index] = cam_superseded[index] && cam_valid[index];
-    end
-
-    // Drain one parked removal per idle RAM
-    cam_drain = '0;
-    for (int unsigned index = 0; index < CAM_DEPTH; index++) begin
-      if (!init_valid && cam_valid[index] && !cam_superseded[index] && !drain_used[slot_of(
-              cam_way[index], cam_pos[index]
-          )]) begin
-        cam_drain[index] = 1'b1;
-        drain_used[slot_of(cam_way[index], cam_pos[index])] = 1'b1;
-      end
-    end
-
-    // Select the write of each port
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      write_enable[slot] = 1'b0;
-      write_row[slot] = '0;
-      write_data[slot] = '0;
-      for (int unsigned index = 0; index < CAM_DEPTH; index++) begin
-        if (cam_drain[index] && slot_of(cam_way[index], cam_pos[index]) == slot) begin
-          write_enable[slot] = 1'b1;
-          write_row[slot] = cam_row[index];
-        end
-      end
-      if (remove_hit[slot] && !port_used[slot]) begin
-        write_enable[slot] = 1'b1;
-        write_row[slot] = events.remove.row[ROW_W-1:0];
-      end
-      if (move_hit[slot]) begin
-        write_enable[slot] = 1'b1;
-        write_row[slot] = move_row;
-        write_data[slot] = '{
-            valid: 1'b1,
-            key: stash_key[move_sidx],
-            value: stash_data[move_sidx]
-        };
-      end
-      for (int port = 1; port >= 0; port--) begin
-        if (insert_hit[port][slot]) begin
-          write_enable[slot] = 1'b1;
-          write_row[slot] = insert_target[port].row[ROW_W-1:0];
-          write_data[slot] = '{valid: 1'b1, key: insert_key[port], value: insert_value[port]};
-        end
-      end
-      if (init_valid) begin
-        write_enable[slot] = 1'b1;
-        write_row[slot] = init_row;
-        write_data[slot] = '0;
-      end
-    end
-
-    cam_free = '0;
-    cam_free_found = 1'b0;
-    for (int index = CAM_DEPTH - 1; index >= 0; index--) begin
-      if (!cam_valid[index]) begin
-        cam_free = ($clog2(CAM_DEPTH))'(index);
-        cam_free_found = 1'b1;
-      end
-    end
-  end
-
-  // Update parked removals
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      cam_valid <= '0;
-    end else begin
-      cam_valid <= cam_valid & ~cam_superseded & ~cam_drain;
-      if (cam_add && cam_free_found) begin
-        cam_valid[cam_free] <= 1'b1;
-        cam_way[cam_free]   <= events.remove.way;
-        cam_pos[cam_free]   <= events.remove.pos;
-        cam_row[cam_free]   <= events.remove.row[ROW_W-1:0];
-      end
-    end
-  end
+  // Slot RAM writes and parked removals
+  szp_cuckoo_writes #(
+      .KEY_W(KEY_W),
+      .VALUE_W(VALUE_W),
+      .ROWS(ROWS),
+      .CAM_DEPTH(CAM_DEPTH)
+  ) u_writes (
+      .clk          (clk),
+      .rst          (rst),
+      .init_valid   (init_valid),
+      .init_row     (init_row),
+      .insert_target(insert_target),
+      .insert_key   (insert_key),
+      .insert_value (insert_value),
+      .move_valid   (move_valid),
+      .move_way     (move_way),
+      .move_pos     (move_pos),
+      .move_row     (move_row),
+      .move_key     (stash_key[move_sidx]),
+      .move_data    (stash_data[move_sidx]),
+      .remove_event (events.remove),
+      .write_enable (write_enable),
+      .write_row    (write_row),
+      .write_data   (write_data),
+      .cam_valid    (cam_valid),
+      .cam_way      (cam_way),
+      .cam_pos      (cam_pos),
+      .cam_row      (cam_row)
+  );
 
   // Update the stash
   always_ff @(posedge clk) begin

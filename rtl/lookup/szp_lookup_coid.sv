@@ -42,17 +42,8 @@ module szp_lookup_coid
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned LAST = STAGE_LEDGER + 2;
   localparam int unsigned PLAN = STAGE_VERDICT;
-  localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned RETRY_DEPTH = 4;
   localparam int unsigned RETRY_LAST = 4;
-
-  typedef struct packed {
-    logic valid;
-    logic [GEN_W-1:0] generation;
-    logic way;
-    logic [ROW_W-1:0] row;
-    logic [1:0] pos;
-  } location_t;
 
   typedef struct packed {
     logic valid;
@@ -98,10 +89,6 @@ module szp_lookup_coid
   logic chain_start_allow;
   logic chain_read;
   logic [SIDX_W-1:0] chain_read_sidx;
-  logic chain_check;
-  logic [HANDLE_INDEX_W-1:0] chain_check_index;
-  logic [GEN_W-1:0] chain_check_generation;
-  logic move_location_ok;
   table_events_t events;
   logic [STASH_DEPTH-1:0] stash_valid;
   logic [STASH_DEPTH-1:0][VALUE_W-1:0] stash_value;
@@ -146,30 +133,13 @@ module szp_lookup_coid
   logic [WAYS-1:0][ROW_W-1:0] delete_rows;
 
   // Location table
-  logic location_read;
-  logic [HANDLE_INDEX_W-1:0] location_read_index;
-  location_t location_data;
-  logic location_write;
-  logic [HANDLE_INDEX_W-1:0] location_write_index;
-  location_t location_write_data;
-  logic location_last_valid;
-  logic [HANDLE_INDEX_W-1:0] location_last_index;
-  location_t location_last_data;
-
-  // Invalidations of overwritten stale entries
-  logic [QUEUE_DEPTH-1:0] queue_valid;
-  logic [QUEUE_DEPTH-1:0][HANDLE_INDEX_W-1:0] queue_index;
-  logic [QUEUE_DEPTH-1:0][GEN_W-1:0] queue_generation;
+  logic resolve_match;
+  logic resolve_way;
+  logic [ROW_W-1:0] resolve_row;
+  logic [1:0] resolve_pos;
   logic queue_push;
   logic [HANDLE_INDEX_W-1:0] queue_push_index;
   logic [GEN_W-1:0] queue_push_generation;
-  logic queue_read;
-  logic queue_check;
-  logic queue_pop;
-  logic [$clog2(QUEUE_DEPTH)-1:0] queue_head;
-  logic [$clog2(QUEUE_DEPTH)-1:0] queue_check_slot;
-  logic queue_location_valid;
-  logic [GEN_W-1:0] queue_location_generation;
 
   szp_cuckoo_core #(
       .KEY_W(KEY_W),
@@ -210,17 +180,42 @@ module szp_lookup_coid
       .move_value       (move_value)
   );
 
-  szp_ram_1r1w #(
-      .DEPTH(NUM_HANDLES),
-      .WIDTH($bits(location_t))
+  szp_lookup_coid_location #(
+      .NUM_HANDLES(NUM_HANDLES),
+      .ROW_W(ROW_W)
   ) u_location (
-      .clk    (clk),
-      .rd_en  (location_read),
-      .rd_addr(location_read_index),
-      .rd_data(location_data),
-      .wr_en  (location_write),
-      .wr_addr(location_write_index),
-      .wr_data(location_write_data)
+      .clk                  (clk),
+      .rst                  (rst),
+      .init_valid           (init_valid),
+      .init_index           (init_index),
+      .insert_valid         (insert_target[0].valid),
+      .insert_index         (insert_value[0][GEN_W+:HANDLE_INDEX_W]),
+      .insert_generation    (insert_value[0][GEN_W-1:0]),
+      .insert_way           (insert_target[0].way),
+      .insert_row           (insert_target[0].row[ROW_W-1:0]),
+      .insert_pos           (insert_target[0].pos),
+      .chain_read           (chain_read),
+      .chain_index          (stash_value[chain_read_sidx][GEN_W+:HANDLE_INDEX_W]),
+      .chain_generation     (stash_value[chain_read_sidx][GEN_W-1:0]),
+      .move_valid           (events.move.valid),
+      .move_index           (move_value[GEN_W+:HANDLE_INDEX_W]),
+      .move_generation      (move_value[GEN_W-1:0]),
+      .move_way             (events.move.way),
+      .move_row             (events.move.row[ROW_W-1:0]),
+      .move_pos             (events.move.pos),
+      .chain_start_allow    (chain_start_allow),
+      .chain_block          (chain_block),
+      .delete_request       (delete_request),
+      .delete_index         (delete_request_value[GEN_W+:HANDLE_INDEX_W]),
+      .resolve_index        (delete_resolve_value[GEN_W+:HANDLE_INDEX_W]),
+      .resolve_generation   (delete_resolve_value[GEN_W-1:0]),
+      .resolve_match        (resolve_match),
+      .resolve_way          (resolve_way),
+      .resolve_row          (resolve_row),
+      .resolve_pos          (resolve_pos),
+      .queue_push           (queue_push),
+      .queue_push_index     (queue_push_index),
+      .queue_push_generation(queue_push_generation)
   );
 
   szp_ram_1r1w #(
@@ -315,6 +310,8 @@ module szp_lookup_coid
   logic plan_need;
   logic [2:0] plan_start;
   logic [2:0] plan_slot;
+  logic [WAYS-1:0][2:0] plan_room;
+  logic plan_way;
 
   always_comb begin
     plan_track = track(stage_track[PLAN], events);
@@ -337,10 +334,21 @@ module szp_lookup_coid
         plan_claimed[stage_plan[stage].sidx] = 1'b1;
       end
     end
-    plan_stash  = ~stash_valid & ~plan_claimed;
+    plan_stash = ~stash_valid & ~plan_claimed;
+
+    // Count free positions per bucket
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      plan_room[way] = '0;
+      for (int unsigned pos = 0; pos < BUCKET_SLOTS; pos++) begin
+        plan_room[way] = plan_room[way] + 3'(plan_free[way*BUCKET_SLOTS+pos]);
+      end
+    end
+    plan_way = plan_start[2];
+    if (plan_room[1] > plan_room[0]) plan_way = 1'b1;
+    if (plan_room[0] > plan_room[1]) plan_way = 1'b0;
 
     plan_target = '0;
-    plan_slot = plan_start;
+    plan_slot   = plan_start;
     if (plan_inplace) begin
       plan_target.valid = 1'b1;
       plan_target.stash = plan_track.loc.kind == LOC_STASH;
@@ -349,16 +357,14 @@ module szp_lookup_coid
       plan_target.row   = plan_track.rows[plan_track.loc.way];
       plan_target.sidx  = plan_track.loc.sidx;
     end else if (|plan_free) begin
-      // Start the search at a rotating position, so inserts and later deletes spread over the
-      // slot RAMs instead of all writing the first position of a lightly loaded table
+      // Take the bucket with more free positions, so few keys reach the stash. A tie and the
+      // first position tried follow a rotating start that spreads writes over the slot RAMs.
       plan_target.valid = 1'b1;
-      for (int offset = SLOTS - 1; offset >= 0; offset--) begin
-        plan_slot = plan_start + 3'(offset);
-        if (plan_free[plan_slot]) begin
-          plan_target.way = plan_slot[2];
-          plan_target.pos = plan_slot[1:0];
-          plan_target.row = plan_track.rows[plan_slot[2]];
-        end
+      plan_target.way   = plan_way;
+      plan_target.row   = plan_track.rows[plan_way];
+      for (int offset = BUCKET_SLOTS - 1; offset >= 0; offset--) begin
+        plan_slot = {plan_way, plan_start[1:0] + 2'(offset)};
+        if (plan_free[plan_slot]) plan_target.pos = plan_slot[1:0];
       end
     end else if (|plan_stash) begin
       plan_target.valid = 1'b1;
@@ -440,11 +446,9 @@ module szp_lookup_coid
     if (rst) begin
       delete_request <= 1'b0;
       delete_resolve <= 1'b0;
-      location_last_valid <= 1'b0;
     end else begin
       delete_request <= delete_valid;
       delete_resolve <= delete_request;
-      location_last_valid <= location_write;
     end
     delete_request_value <= delete_value;
     delete_request_key <= delete_key;
@@ -452,8 +456,6 @@ module szp_lookup_coid
     delete_resolve_key <= delete_request_key;
     delete_rows[0] <= ROW_W'(hash_way0(HASH_KEY_W'(delete_request_key)));
     delete_rows[1] <= ROW_W'(hash_way1(HASH_KEY_W'(delete_request_key)));
-    location_last_index <= location_write_index;
-    location_last_data <= location_write_data;
   end
 
   // Remember the generation that each handle last removed, so a repeated delete misses
@@ -470,77 +472,27 @@ module szp_lookup_coid
     removed_last_data  <= removed_write_data;
   end
 
-  // Share the location read port with queued invalidations
-  always_comb begin
-    queue_head = '0;
-    for (int slot = QUEUE_DEPTH - 1; slot >= 0; slot--) begin
-      if (queue_valid[slot]) queue_head = ($clog2(QUEUE_DEPTH))'(slot);
-    end
-    queue_read = !delete_request && !queue_check && (|queue_valid);
-    chain_start_allow = !delete_request && !queue_check && !(|queue_valid);
-    location_read = delete_request || queue_read || chain_read;
-    location_read_index = queue_index[queue_head];
-    if (delete_request) location_read_index = delete_request_value[GEN_W+:HANDLE_INDEX_W];
-    if (chain_read) location_read_index = stash_value[chain_read_sidx][GEN_W+:HANDLE_INDEX_W];
-  end
-
-  // A chain move keeps the location only for the latest generation of its handle
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      chain_check <= 1'b0;
-      move_location_ok <= 1'b0;
-    end else begin
-      logic current_valid;
-      logic [GEN_W-1:0] current_generation;
-      chain_check <= chain_read;
-      current_valid = location_data.valid;
-      current_generation = location_data.generation;
-      if (location_last_valid && location_last_index == chain_check_index) begin
-        current_valid = location_last_data.valid;
-        current_generation = location_last_data.generation;
-      end
-      move_location_ok <= chain_check && current_valid
-          && current_generation == chain_check_generation
-          && !(location_write && location_write_index == chain_check_index);
-    end
-    chain_check_index <= stash_value[chain_read_sidx][GEN_W+:HANDLE_INDEX_W];
-    chain_check_generation <= stash_value[chain_read_sidx][GEN_W-1:0];
-  end
-
   // Match a delete against the location entry and the slot it names
-  location_t resolve_location;
   removed_t resolve_removed;
   logic resolve_current;
   logic resolve_in_stash;
 
   always_comb begin
-    resolve_location = location_data;
-    if (location_last_valid
-        && location_last_index == delete_resolve_value[GEN_W+:HANDLE_INDEX_W]) begin
-      resolve_location = location_last_data;
-    end
-    for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
-      if (queue_valid[slot] && queue_index[slot] == delete_resolve_value[GEN_W+:HANDLE_INDEX_W]
-          && queue_generation[slot] == delete_resolve_value[GEN_W-1:0]) begin
-        resolve_location.valid = 1'b0;
-      end
-    end
     resolve_removed = removed_data;
     if (removed_last_valid
         && removed_last_index == delete_resolve_value[GEN_W+:HANDLE_INDEX_W]) begin
       resolve_removed = removed_last_data;
     end
 
-    resolve_current = delete_resolve && resolve_location.valid
-        && resolve_location.generation == delete_resolve_value[GEN_W-1:0]
+    resolve_current = delete_resolve && resolve_match
         && !(resolve_removed.valid
         && resolve_removed.generation == delete_resolve_value[GEN_W-1:0]);
 
     location_target = '0;
     location_target.valid = 1'b1;
-    location_target.way = resolve_location.way;
-    location_target.pos = resolve_location.pos;
-    location_target.row = row_t'(resolve_location.row);
+    location_target.way = resolve_way;
+    location_target.pos = resolve_pos;
+    location_target.row = row_t'(resolve_row);
     resolve_in_stash = 1'b0;
     for (int sidx = STASH_DEPTH - 1; sidx >= 0; sidx--) begin
       if (stash_valid[sidx] && stash_value[sidx] == delete_resolve_value
@@ -555,7 +507,7 @@ module szp_lookup_coid
 
     // The key must hash to the bucket the entry names, otherwise it is retried by key
     location_remove = resolve_current
-        && (resolve_in_stash || resolve_location.row == delete_rows[resolve_location.way]);
+        && (resolve_in_stash || resolve_row == delete_rows[resolve_way]);
     retry_push = delete_resolve && !location_remove;
   end
 
@@ -627,80 +579,6 @@ module szp_lookup_coid
     if (queue_push_index == insert_value[0][GEN_W+:HANDLE_INDEX_W]) queue_push = 1'b0;
   end
 
-  // Write the location table
-  always_comb begin
-    location_write = 1'b0;
-    location_write_index = '0;
-    location_write_data = '0;
-
-    // Check a queued invalidation against the generation it read
-    queue_location_valid = location_data.valid;
-    queue_location_generation = location_data.generation;
-    if (location_last_valid && location_last_index == queue_index[queue_check_slot]) begin
-      queue_location_valid = location_last_data.valid;
-      queue_location_generation = location_last_data.generation;
-    end
-    queue_pop = 1'b0;
-
-    if (init_valid) begin
-      location_write = 1'b1;
-      location_write_index = init_index;
-    end else if (insert_target[0].valid) begin
-      // Record the generation of every insert, also into the stash, so a late delete is ignored
-      location_write = 1'b1;
-      location_write_index = insert_value[0][GEN_W+:HANDLE_INDEX_W];
-      location_write_data = '{
-          valid: 1'b1,
-          generation: insert_value[0][GEN_W-1:0],
-          way: insert_target[0].way,
-          row: insert_target[0].row[ROW_W-1:0],
-          pos: insert_target[0].pos
-      };
-    end else if (events.move.valid && move_location_ok) begin
-      location_write = 1'b1;
-      location_write_index = move_value[GEN_W+:HANDLE_INDEX_W];
-      location_write_data = '{
-          valid: 1'b1,
-          generation: move_value[GEN_W-1:0],
-          way: events.move.way,
-          row: events.move.row[ROW_W-1:0],
-          pos: events.move.pos
-      };
-    end else if (queue_check) begin
-      queue_pop = 1'b1;
-      if (queue_location_valid
-          && queue_location_generation == queue_generation[queue_check_slot]) begin
-        location_write = 1'b1;
-        location_write_index = queue_index[queue_check_slot];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      queue_valid <= '0;
-      queue_check <= 1'b0;
-    end else begin
-      logic [QUEUE_DEPTH-1:0] next_valid;
-      logic placed;
-      next_valid = queue_valid;
-      if (queue_pop) next_valid[queue_check_slot] = 1'b0;
-      queue_check <= queue_read;
-      if (queue_read) queue_check_slot <= queue_head;
-      placed = 1'b0;
-      for (int unsigned slot = 0; slot < QUEUE_DEPTH; slot++) begin
-        if (queue_push && !placed && !next_valid[slot]
-            && !(queue_check && 32'(queue_check_slot) == slot)) begin
-          next_valid[slot] = 1'b1;
-          queue_index[slot] <= queue_push_index;
-          queue_generation[slot] <= queue_push_generation;
-          placed = 1'b1;
-        end
-      end
-      queue_valid <= next_valid;
-    end
-  end
-
   // Tell the chain what to leave alone
   always_comb begin
     reserve = '0;
@@ -716,7 +594,6 @@ module szp_lookup_coid
     busy_rows = stage_track[PLAN].rows;
     port_next = '0;
     port_next[0] = stage_plan[LAST-1];
-    chain_block = stage_plan[LAST-1].valid || (|queue_valid);
   end
 
 endmodule

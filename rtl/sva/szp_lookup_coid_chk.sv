@@ -3,7 +3,6 @@
 module szp_lookup_coid_chk
   import szp_lookup_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned KEY_W = 66,
     parameter int unsigned VALUE_W = 24,
     parameter int unsigned ROWS = 16384,
@@ -18,15 +17,6 @@ module szp_lookup_coid_chk
     input logic ledger_valid,
     input logic ledger_new,
     input logic ledger_plan,
-    input logic insert_valid,
-    input logic move_valid,
-    input logic delete_request,
-    input logic queue_read,
-    input logic chain_read,
-    input logic queue_push,
-    input logic [QUEUE_DEPTH-1:0] queue_valid,
-    input logic queue_check,
-    input logic queue_pop,
 
     // Deletes as issued and as applied
     input logic delete_valid,
@@ -189,20 +179,6 @@ module szp_lookup_coid_chk
       accept && ledger_valid && ledger_new |-> ledger_plan)
   else $error("szp_lookup_coid: accepted order without a planned position");
 
-  // The location table takes one write per cycle
-  assert property (@(posedge clk) disable iff (rst) insert_valid |-> !move_valid)
-  else $error("szp_lookup_coid: insert and chain move share a cycle");
-
-  // The location read port serves one user per cycle
-  assert property (@(posedge clk) disable iff (rst)
-      32'(delete_request) + 32'(queue_read) + 32'(chain_read) <= 1);
-
-  // Invalidation queue
-  assert property (@(posedge clk) disable iff (rst)
-      queue_push |-> !(&queue_valid) || (queue_check && queue_pop))
-  else $error("szp_lookup_coid: invalidation queue overflow");
-  assert property (@(posedge clk) disable iff (rst) queue_check |-> |queue_valid);
-
   // Retries by key never overflow and never meet a location removal
   assert property (@(posedge clk) disable iff (rst) retry_push |-> retry_room)
   else $error("szp_lookup_coid: retry queue overflow");
@@ -227,7 +203,6 @@ module szp_lookup_coid_chk
 endmodule
 
 bind szp_lookup_coid szp_lookup_coid_chk #(
-    .QUEUE_DEPTH(QUEUE_DEPTH),
     .KEY_W(KEY_W),
     .VALUE_W(VALUE_W),
     .ROWS(ROWS)
@@ -238,15 +213,6 @@ bind szp_lookup_coid szp_lookup_coid_chk #(
     .ledger_valid      (stage_valid[STAGE_LEDGER]),
     .ledger_new        (stage_new[STAGE_LEDGER]),
     .ledger_plan       (stage_plan[STAGE_LEDGER].valid),
-    .insert_valid      (insert_target[0].valid),
-    .move_valid        (events.move.valid),
-    .delete_request    (delete_request),
-    .queue_read        (queue_read),
-    .chain_read        (chain_read),
-    .queue_push        (queue_push),
-    .queue_valid       (queue_valid),
-    .queue_check       (queue_check),
-    .queue_pop         (queue_pop),
     .delete_valid      (delete_valid),
     .delete_key        (delete_key),
     .delete_value      (delete_value),

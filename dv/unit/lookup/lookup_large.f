@@ -13,9 +13,11 @@ rtl/common/szp_ram_2r1w.sv
 rtl/common/szp_ram_1rw.sv
 rtl/common/szp_fifo.sv
 rtl/lookup/szp_lookup_pkg.sv
+rtl/lookup/szp_cuckoo_writes.sv
 rtl/lookup/szp_cuckoo_core.sv
 rtl/lookup/szp_lookup_freelist.sv
 rtl/lookup/szp_lookup_instr.sv
+rtl/lookup/szp_lookup_coid_location.sv
 rtl/lookup/szp_lookup_coid.sv
 rtl/lookup/szp_lookup_ai.sv
 rtl/lookup/szp_lookup.sv
@@ -27,6 +29,7 @@ rtl/sva/szp_common_bind.sv
 rtl/sva/szp_cuckoo_core_chk.sv
 rtl/sva/szp_lookup_freelist_chk.sv
 rtl/sva/szp_lookup_coid_chk.sv
+rtl/sva/szp_lookup_coid_location_chk.sv
 rtl/sva/szp_lookup_ai_chk.sv
 rtl/sva/szp_lookup_chk.sv
 dv/unit/lookup/szp_lookup_tb.sv

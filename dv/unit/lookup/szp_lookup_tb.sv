@@ -224,12 +224,14 @@ module szp_lookup_tb
   int unsigned cover_inplace;
   int unsigned cover_capacity_positions;
   int unsigned cover_capacity_coid;
+  int unsigned seen_capacity_coid;
   int unsigned cover_exe_full;
   int unsigned cover_combination_split;
   int unsigned cover_stale_delete;
   int unsigned cover_reused_delete;
   int unsigned cover_reissued_delete;
   int unsigned cover_retry_removals;
+  int unsigned cover_held_moves;
   int unsigned cover_victim_lookups;
   int unsigned cover_decide_lookups;
   int unsigned cover_first_cycle_requests;
@@ -568,7 +570,7 @@ module szp_lookup_tb
     s.slot_valid = !init_busy;
 
     // Give each session one slot in every six, leaving two free
-    if (scenario == "load") begin
+    if (scenario == "load" || scenario == "full_rate") begin
       session = (cycle % 6) % SESSIONS;
       s.slot_valid = !init_busy && cycle % 6 < SESSIONS;
     end
@@ -753,6 +755,13 @@ module szp_lookup_tb
     at = (cycle - 9) % RING;
     for (int combination = 0; combination < 4; combination++) begin
       ring[at].seen_reason[combination] = reason_e'(lookup.ord_reason[combination]);
+      if (lookup.ord_reason[combination] == REASON_CAPACITY_COID) begin
+        if (seen_capacity_coid == 0) begin
+          $display("cycle %0d: first client order ID capacity verdict with %0d live", cycle,
+                   coid_model.size());
+        end
+        seen_capacity_coid++;
+      end
       if (lookup.ord_reason[combination] != ring[at].exp_reason[combination]) begin
         error($sformatf(
               "verdict %0d: %0d, expected %0d (pair %h/%h)",
@@ -1024,6 +1033,7 @@ module szp_lookup_tb
 
     // Count chain moves, keyed delete retries and stash use of every table
     cover_retry_removals += dut.u_coid.retry_remove;
+    cover_held_moves += dut.u_coid.u_location.move_update && dut.u_coid.insert_target[0].valid;
     moves[0] += dut.u_instr.u_core.move_valid;
     moves[1] += dut.u_coid.u_core.move_valid;
     moves[2] += dut.u_ai.u_core.move_valid;
@@ -1465,6 +1475,49 @@ module szp_lookup_tb
     $display("capacity: done at cycle %0d (%0d cycles)", cycle, cycle - started);
   endtask
 
+  // Fill the order ID table to every handle with four sessions at full rate
+  task automatic run_full_rate();
+    longint started;
+    longint limit;
+    random_traffic = 0;
+    $display("full rate: %0d new orders, four sessions, one record every 6 cycles each",
+             NUM_HANDLES);
+    while (init_busy) step();
+    started = cycle;
+    for (int unsigned index = 0; index < NUM_HANDLES; index++) begin
+      bit [63:0] coid;
+      coid = 64'h10_0000 + 64'(index / SESSIONS);
+      plan_order(2'(index % SESSIONS), TYPE_NEW, coid, 48'h0005_0000_0300, 1);
+      if (plan_queue.size() >= 64) begin
+        while (plan_queue.size() > 16) step();
+      end
+      if (index % 8192 == 8191) begin
+        $display("full rate: %0d orders sent by cycle %0d, %0d live, stash peak %0d, %0d moves",
+                 index + 1, cycle, coid_model.size(), stash_peak[1], moves[1]);
+      end
+    end
+    run_plans();
+    $display("full rate: %0d client order IDs at cycle %0d (%0d cycles), stash peak %0d, %0d moves",
+             coid_model.size(), cycle, cycle - started, stash_peak[1], moves[1]);
+    if (coid_model.size() != NUM_HANDLES) error("client order IDs short of capacity");
+    if (seen_capacity_coid != 0) begin
+      error($sformatf("%0d client order ID capacity verdicts before capacity", seen_capacity_coid));
+    end
+
+    // Four orders every six cycles, with the plan queue's start-up and the drain
+    limit = longint'(NUM_HANDLES) * 6 / SESSIONS + 200;
+    if (cycle - started > limit)
+      error($sformatf("orders not sent at full rate (limit %0d)", limit));
+
+    // Look every key up again
+    for (int unsigned index = 0; index < NUM_HANDLES; index += (NUM_HANDLES / 4096) + 1) begin
+      plan_order(2'(index % SESSIONS), TYPE_CANCEL, 64'h10_0000 + 64'(index / SESSIONS),
+                 48'h0005_0000_0300, 2);
+    end
+    run_plans();
+    $display("full rate: done at cycle %0d", cycle);
+  endtask
+
   // Fill one bucket pair and the stash with client order IDs, then split the verdict
   task automatic run_full();
     bit [63:0] keys[SESSIONS][4];
@@ -1722,7 +1775,8 @@ module szp_lookup_tb
     cmd.req_id = '0;
     cmd.req_index = '0;
 
-    if (scenario != "evict" && scenario != "capacity" && scenario != "full") begin
+    if (scenario != "evict" && scenario != "capacity" && scenario != "full"
+        && scenario != "full_rate") begin
       queue_instrument_setup(pool_instruments);
     end
     reset_all(5);
@@ -1798,6 +1852,7 @@ module szp_lookup_tb
       "stale": run_stale();
       "delete": run_delete();
       "full": run_full();
+      "full_rate": run_full_rate();
       default: error({"unknown scenario ", scenario});
     endcase
 
@@ -1819,6 +1874,7 @@ module szp_lookup_tb
     $display("coverage: %0d deletes after their handle was reused, %0d deletes sent twice",
              cover_reused_delete, cover_reissued_delete);
     $display("coverage: %0d entries removed by a keyed retry", cover_retry_removals);
+    $display("coverage: %0d order ID chain moves in the cycle of an insert", cover_held_moves);
     $display("coverage: %0d order ID deletes, removal queue peak %0d", deletes_sent, parked_peak);
     if (lookups_checked == 0) error("no lookup was checked");
     if (errors == 0) begin
