@@ -4,6 +4,7 @@ rtl/pkg/szp_pkg.sv
 rtl/exposure/szp_exposure_pkg.sv
 rtl/lookup/szp_lookup_pkg.sv
 rtl/order/szp_order_pkg.sv
+rtl/order/szp_order_lane_pkg.sv
 rtl/rate/szp_rate_pkg.sv
 // Interfaces
 rtl/if/szp_axil_if.sv
@@ -48,7 +49,14 @@ rtl/static/szp_static_reference.sv
 rtl/static/szp_static.sv
 rtl/order/szp_order_notional.sv
 rtl/order/szp_order_free_list.sv
+rtl/order/szp_order_store.sv
+rtl/order/szp_order_reserve.sv
+rtl/order/szp_order_verdict.sv
+rtl/order/szp_order_commit.sv
 rtl/order/szp_order_table.sv
+rtl/order/szp_exec_view.sv
+rtl/order/szp_exec_release.sv
+rtl/order/szp_exec_apply.sv
 rtl/order/szp_exec.sv
 rtl/exposure/szp_exposure_fill.sv
 rtl/exposure/szp_exposure_view.sv

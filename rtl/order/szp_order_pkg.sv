@@ -7,7 +7,7 @@ package szp_order_pkg;
   localparam int unsigned ORDER_LAST = 14;
   localparam int unsigned EXEC_LAST = 10;
 
-  // Replaces of a report's own session still undecided when it reaches stage 8
+  // Requests of a report's own session still undecided when it reaches stage 8
   localparam int unsigned NEAR_WINDOW = 3;
 
   typedef struct packed {
@@ -113,8 +113,7 @@ package szp_order_pkg;
     logic [GEN_W-1:0] generation;
     logic changed;
     exec_half_t row;
-    logic near_open;
-    logic [1:0] near_distance;
+    logic [NEAR_WINDOW:1] near_open;
     logic alt_closed;
     after_e choice;
     logic [NOTIONAL_W-1:0] reserved_before;
@@ -216,16 +215,134 @@ package szp_order_pkg;
     return products;
   endfunction
 
-  // Sum of partial products, exact in 96 bits
-  function automatic logic [NOTIONAL_W-1:0] product_sum(input logic [7:0][31:0] products);
+  // Wide adds run in 32-bit slices that form both carries, so no carry chain spans 96 bits
+  localparam int unsigned SLICE_W = 32;
+  localparam int unsigned SLICES = NOTIONAL_W / SLICE_W;
+  localparam int unsigned ADDENDS = 9;
+
+  typedef struct packed {
     logic [NOTIONAL_W-1:0] sum;
-    sum = '0;
-    for (int i = 0; i < 4; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        sum = sum + (NOTIONAL_W'(products[2*i+j]) << (16 * (i + j)));
+    logic [NOTIONAL_W-1:0] carry;
+  } carry_save_t;
+
+  function automatic logic [NOTIONAL_W:0] add_wide(
+      input logic [NOTIONAL_W-1:0] a, input logic [NOTIONAL_W-1:0] b, input logic carry_in);
+    logic [NOTIONAL_W-1:0] sum;
+    logic carry;
+    logic [SLICE_W:0] plain;
+    logic [SLICE_W:0] plus_one;
+    carry = carry_in;
+    for (int k = 0; k < int'(SLICES); k++) begin
+      plain = {1'b0, a[SLICE_W*k+:SLICE_W]} + {1'b0, b[SLICE_W*k+:SLICE_W]};
+      plus_one = {1'b0, a[SLICE_W*k+:SLICE_W]} + {1'b0, b[SLICE_W*k+:SLICE_W]} + 1'b1;
+      sum[SLICE_W*k+:SLICE_W] = carry ? plus_one[SLICE_W-1:0] : plain[SLICE_W-1:0];
+      carry = carry ? plus_one[SLICE_W] : plain[SLICE_W];
+    end
+    return {carry, sum};
+  endfunction
+
+  function automatic logic [NOTIONAL_W-1:0] subtract_wide(input logic [NOTIONAL_W-1:0] a,
+                                                          input logic [NOTIONAL_W-1:0] b);
+    // The borrow is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NOTIONAL_W:0] result;
+    /* verilator lint_on UNUSEDSIGNAL */
+    result = add_wide(a, ~b, 1'b1);
+    return result[NOTIONAL_W-1:0];
+  endfunction
+
+  // a - b - c in 97 bits, as a + ~b + ~c + 2 through one carry-save level
+  function automatic logic [NOTIONAL_W:0] change_of(input logic [NOTIONAL_W-1:0] a,
+                                                    input logic [NOTIONAL_W-1:0] b,
+                                                    input logic [NOTIONAL_W-1:0] c);
+    logic [NOTIONAL_W:0] x;
+    logic [NOTIONAL_W:0] y;
+    logic [NOTIONAL_W:0] z;
+    logic [NOTIONAL_W:0] sum;
+    logic [NOTIONAL_W:0] carry;
+    logic [NOTIONAL_W:0] low;
+    x = {1'b0, a};
+    y = ~{1'b0, b};
+    z = ~{1'b0, c};
+    sum = x ^ y ^ z;
+    carry = ((x & y) | (x & z) | (y & z)) << 1;
+    carry[0] = 1'b1;
+    low = add_wide(sum[NOTIONAL_W-1:0], carry[NOTIONAL_W-1:0], 1'b1);
+    return {sum[NOTIONAL_W] ^ carry[NOTIONAL_W] ^ low[NOTIONAL_W], low[NOTIONAL_W-1:0]};
+  endfunction
+
+  // Unsigned a >= b from slice compares
+  function automatic logic at_least(input logic [NOTIONAL_W-1:0] a, input logic [NOTIONAL_W-1:0] b);
+    logic result;
+    result = 1'b1;
+    for (int k = 0; k < int'(SLICES); k++) begin
+      if (a[SLICE_W*k+:SLICE_W] != b[SLICE_W*k+:SLICE_W]) begin
+        result = a[SLICE_W*k+:SLICE_W] > b[SLICE_W*k+:SLICE_W];
       end
     end
-    return sum;
+    return result;
+  endfunction
+
+  // Carry-save adder, modulo 2^96
+  function automatic carry_save_t compress(input logic [NOTIONAL_W-1:0] a,
+                                           input logic [NOTIONAL_W-1:0] b,
+                                           input logic [NOTIONAL_W-1:0] c);
+    carry_save_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  // Sum of nine addends by a four-level carry-save tree and one sliced add
+  function automatic logic [NOTIONAL_W-1:0] sum_addends(
+      input logic [ADDENDS-1:0][NOTIONAL_W-1:0] addends);
+    carry_save_t first_a;
+    carry_save_t first_b;
+    carry_save_t first_c;
+    carry_save_t second_a;
+    carry_save_t second_b;
+    carry_save_t third;
+    carry_save_t fourth;
+    // The carry out of a sum modulo 2^96 is dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NOTIONAL_W:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    first_a = compress(addends[0], addends[1], addends[2]);
+    first_b = compress(addends[3], addends[4], addends[5]);
+    first_c = compress(addends[6], addends[7], addends[8]);
+    second_a = compress(first_a.sum, first_a.carry, first_b.sum);
+    second_b = compress(first_b.carry, first_c.sum, first_c.carry);
+    third = compress(second_a.sum, second_a.carry, second_b.sum);
+    fourth = compress(third.sum, third.carry, second_b.carry);
+    total = add_wide(fourth.sum, fourth.carry, 1'b0);
+    return total[NOTIONAL_W-1:0];
+  endfunction
+
+  // Partial products placed at their weights
+  function automatic logic [ADDENDS-1:0][NOTIONAL_W-1:0] product_terms(
+      input logic [7:0][31:0] products);
+    logic [ADDENDS-1:0][NOTIONAL_W-1:0] terms;
+    terms = '0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        terms[2*i+j] = NOTIONAL_W'(products[2*i+j]) << (16 * (i + j));
+      end
+    end
+    return terms;
+  endfunction
+
+  // Sum of partial products, exact in 96 bits
+  function automatic logic [NOTIONAL_W-1:0] product_sum(input logic [7:0][31:0] products);
+    return sum_addends(product_terms(products));
+  endfunction
+
+  // A reservation less a product, from one tree: a - p equals ~(~a + p)
+  function automatic logic [NOTIONAL_W-1:0] release_of(input logic [NOTIONAL_W-1:0] reserved,
+                                                       input logic [7:0][31:0] products);
+    logic [ADDENDS-1:0][NOTIONAL_W-1:0] terms;
+    terms = product_terms(products);
+    terms[ADDENDS-1] = ~reserved;
+    return ~sum_addends(terms);
   endfunction
 
   // Reservation left by an execution report
@@ -234,7 +351,7 @@ package szp_order_pkg;
       input logic [NOTIONAL_W-1:0] current, input logic [NOTIONAL_W-1:0] pending);
     case (choice)
       AFTER_CURRENT: return current;
-      AFTER_LARGER: return (current >= pending) ? current : pending;
+      AFTER_LARGER: return at_least(current, pending) ? current : pending;
       AFTER_ZERO: return '0;
       default: return prior;
     endcase

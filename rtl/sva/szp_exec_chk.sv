@@ -93,7 +93,7 @@ bind szp_exec szp_exec_chk #(
     .reserved_prior         (ex[8].reserved_prior),
     .reserved_qty_after     (ex[8].row.reserved_qty),
     .reserved_qty_prior     (ex[8].reserved_qty_prior),
-    .near                   (ex[8].near),
+    .near                   (ex[8].near_variant),
     .alt_reserved           (ex[8].alt_reserved),
     .alt_prior              (ex[8].alt_prior),
     .alt_reserved_qty       (ex[8].alt_reserved_qty),

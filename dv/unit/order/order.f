@@ -1,5 +1,6 @@
 rtl/pkg/szp_pkg.sv
 rtl/order/szp_order_pkg.sv
+rtl/order/szp_order_lane_pkg.sv
 rtl/if/szp_slot_if.sv
 rtl/if/szp_lookup_if.sv
 rtl/if/szp_ledger_if.sv
@@ -15,7 +16,14 @@ rtl/common/szp_ram_2r1w.sv
 rtl/common/szp_fifo.sv
 rtl/order/szp_order_notional.sv
 rtl/order/szp_order_free_list.sv
+rtl/order/szp_order_store.sv
+rtl/order/szp_order_reserve.sv
+rtl/order/szp_order_verdict.sv
+rtl/order/szp_order_commit.sv
 rtl/order/szp_order_table.sv
+rtl/order/szp_exec_view.sv
+rtl/order/szp_exec_release.sv
+rtl/order/szp_exec_apply.sv
 rtl/order/szp_exec.sv
 rtl/sva/szp_ram_1rw_checker.sv
 rtl/sva/szp_ram_1r1w_checker.sv

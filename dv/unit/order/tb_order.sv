@@ -63,6 +63,8 @@ module tb_order #(
     bit rb_hit;
     order_readback_t rb_data;
     bit rb_seen;
+    int pair;
+    bit pair_gate;
   } slot_t;
 
   typedef struct {
@@ -198,7 +200,13 @@ module tb_order #(
   localparam int unsigned CASE_KINDS = 6;
   localparam int unsigned REPLACE_CASES = CASE_KINDS * 3 * 2;
   localparam int unsigned GATE_CASES = 12;
-  localparam int unsigned CASE_COUNT = REPLACE_CASES + GATE_CASES;
+
+  // Directed cases: a gate cancel and a replace of one order in adjacent slots, in either
+  // order and each accepted or rejected, then a report and a gate cancel behind it
+  localparam int unsigned PAIR_REPORTS = 4;
+  localparam int unsigned PAIR_CASES = 2 * 4 * 3 * 3 * PAIR_REPORTS;
+  localparam int unsigned PAIR_FIRST = REPLACE_CASES + GATE_CASES;
+  localparam int unsigned CASE_COUNT = PAIR_FIRST + PAIR_CASES;
   localparam longint REPLACE_STEP = 16;
   bit directed;
   int unsigned case_index;
@@ -206,6 +214,10 @@ module tb_order #(
   int directed_accepted;
   int directed_rejected;
   int directed_reports;
+  bit pair_gate_accepted[PAIR_CASES];
+  bit pair_replace_accepted[PAIR_CASES];
+  int pair_outcomes[4];
+  int pair_reports;
 
   // Report one mismatch
   function automatic void fail(string what);
@@ -260,6 +272,8 @@ module tb_order #(
     x.rb_hit = 0;
     x.rb_data = '0;
     x.rb_seen = 0;
+    x.pair = -1;
+    x.pair_gate = 0;
     return x;
   endfunction
 
@@ -753,7 +767,10 @@ module tb_order #(
                      expect_matched(d.target)));
     end
 
-    if (directed && x.ord.msg_type == TYPE_REPLACE) begin
+    if (x.pair >= 0) begin
+      if (x.pair_gate) pair_gate_accepted[x.pair] = x.accepted;
+      else pair_replace_accepted[x.pair] = x.accepted;
+    end else if (directed && x.ord.msg_type == TYPE_REPLACE) begin
       if (x.accepted) directed_accepted++;
       else directed_rejected++;
     end
@@ -945,6 +962,104 @@ module tb_order #(
     x.ord_valid = x.ord.msg_type != '0;
   endtask
 
+  // Client replace of a directed case
+  function automatic order_rec_t case_replace(int unsigned index, logic [QTY_W-1:0] quantity);
+    order_rec_t r;
+    r = '0;
+    r.msg_type = TYPE_REPLACE;
+    r.seq_num = sequence_number++;
+    r.coid = case_coid(index);
+    r.account = 16'd1;
+    r.instrument = 32'd100;
+    r.side = index[0] ? SIDE_SELL : SIDE_BUY;
+    r.quantity = quantity;
+    r.price = 64'(1007 + index);
+    return r;
+  endfunction
+
+  // Decode a pair case: report kind, distance of the report behind the second request,
+  // offset of the trailing gate cancel, intended outcomes and the order of the two requests
+  function automatic void pair_plan(int unsigned index, output int unsigned kind,
+                                    output longint distance, output longint trail,
+                                    output bit gate_accept, output bit replace_accept,
+                                    output bit replace_first);
+    kind = index % PAIR_REPORTS;
+    distance = longint'(1 + (index / PAIR_REPORTS) % 3);
+    trail = longint'((index / (PAIR_REPORTS * 3)) % 3);
+    gate_accept = ((index / (PAIR_REPORTS * 9)) % 2) == 0;
+    replace_accept = ((index / (PAIR_REPORTS * 18)) % 2) == 0;
+    replace_first = index >= PAIR_CASES / 2;
+  endfunction
+
+  // Gate cancel and replace of one order, then a report and a gate cancel that reads its
+  // closure; a rejected gate cancel names the next generation
+  task automatic pair_case(ref slot_t x, input longint step, input int unsigned index,
+                           input int handle);
+    int unsigned kind;
+    longint distance;
+    longint trail;
+    longint report_step;
+    bit gate_accept;
+    bit replace_accept;
+    bit replace_first;
+    if (handle < 0) return;
+    pair_plan(index, kind, distance, trail, gate_accept, replace_accept, replace_first);
+    report_step = REPLACE_STEP + 1 + distance;
+
+    // Place the two requests in adjacent slots
+    if (step == REPLACE_STEP + longint'(replace_first ? 1 : 0)) begin
+      x.ord = gate_cancel(handle, !gate_accept);
+      x.pair = int'(index);
+      x.pair_gate = 1'b1;
+    end
+    if (step == REPLACE_STEP + longint'(replace_first ? 0 : 1)) begin
+      x.ord = case_replace(case_index, ((index / PAIR_REPORTS) % 2 == 1) ? 32'd60 : 32'd150);
+      x.other = replace_accept ? REASON_NONE : REASON_OPEN_BUY_LIMIT;
+      x.pair = int'(index);
+    end
+
+    // Report behind both, with the trailing gate cancel in its slot or one or two after
+    if (step == report_step) begin
+      x.exe_valid = 1'b1;
+      case (kind)
+        0: x.exe = case_report(handle, EXEC_FILL, 32'd100);
+        1: x.exe = case_report(handle, EXEC_PARTIAL_FILL, 32'd30);
+        2: x.exe = case_report(handle, EXEC_CANCELLED, 32'd0);
+        default: x.exe = case_report(handle, EXEC_REJECTED, 32'd0);
+      endcase
+      pair_reports++;
+    end
+    if (step == report_step + trail) x.ord = gate_cancel(handle, 1'b0);
+
+    // Close what is left so that the handle returns
+    if (step == report_step + 8) begin
+      x.exe_valid = 1'b1;
+      x.exe = case_report(handle, EXEC_CANCELLED, 32'd0);
+    end
+    x.ord_valid = x.ord.msg_type != '0;
+  endtask
+
+  // Check that a pair case met the outcomes it was planned for. An accepted gate cancel
+  // ahead of the replace rejects it with CANCEL_PENDING
+  function automatic void pair_done(int unsigned index);
+    int unsigned kind;
+    longint distance;
+    longint trail;
+    bit gate_accept;
+    bit replace_accept;
+    bit replace_first;
+    bit replace_want;
+    pair_plan(index, kind, distance, trail, gate_accept, replace_accept, replace_first);
+    replace_want = replace_accept && (replace_first || !gate_accept);
+    if (pair_gate_accepted[index] != gate_accept || pair_replace_accepted[index] != replace_want)
+    begin
+      fail($sformatf("pair case %0d: gate cancel accepted %0d and replace %0d, want %0d and %0d",
+                     index, pair_gate_accepted[index], pair_replace_accepted[index],
+                     gate_accept, replace_want));
+    end
+    pair_outcomes[{pair_gate_accepted[index], pair_replace_accepted[index]}]++;
+  endfunction
+
   // A new order, a replace accepted or rejected, then one report one to three slots later
   task automatic directed_slot(ref slot_t x, input longint at);
     longint step;
@@ -959,7 +1074,15 @@ module tb_order #(
     accept = case_index < REPLACE_CASES / 2;
     handle = model.find(0, case_coid(case_index));
 
-    if (case_index >= REPLACE_CASES && step > 0) begin
+    if (case_index >= PAIR_FIRST && step > 0) begin
+      if (step < REPLACE_STEP + 24) begin
+        pair_case(x, step, case_index - PAIR_FIRST, handle);
+      end else begin
+        pair_done(case_index - PAIR_FIRST);
+        case_index++;
+        case_start = at + longint'(NUM_SESSIONS);
+      end
+    end else if (case_index >= REPLACE_CASES && step > 0) begin
       if (step < REPLACE_STEP + 14) begin
         gate_case(x, step, case_index - REPLACE_CASES, handle);
       end else if (step == REPLACE_STEP + 14 && handle >= 0) begin
@@ -983,15 +1106,7 @@ module tb_order #(
     end else if (step == REPLACE_STEP) begin
       if (handle < 0) fail($sformatf("directed case %0d: order not live", case_index));
       x.ord_valid = 1'b1;
-      x.ord = '0;
-      x.ord.msg_type = TYPE_REPLACE;
-      x.ord.seq_num = sequence_number++;
-      x.ord.coid = case_coid(case_index);
-      x.ord.account = 16'd1;
-      x.ord.instrument = 32'd100;
-      x.ord.side = case_index[0] ? SIDE_SELL : SIDE_BUY;
-      x.ord.quantity = case_index[1] ? 32'd60 : 32'd150;
-      x.ord.price = 64'(1007 + case_index);
+      x.ord = case_replace(case_index, case_index[1] ? 32'd60 : 32'd150);
       x.other = accept ? REASON_NONE : REASON_OPEN_BUY_LIMIT;
     end else if (step == REPLACE_STEP + distance && handle >= 0) begin
       x.exe_valid = 1'b1;
@@ -1292,6 +1407,8 @@ module tb_order #(
     directed_accepted = 0;
     directed_rejected = 0;
     directed_reports = 0;
+    pair_reports = 0;
+    foreach (pair_outcomes[k]) pair_outcomes[k] = 0;
     void'($urandom(seed));
     $display("%s: %0d sessions, %0d handles, %0d cycles, seed %0d", name, NUM_SESSIONS,
              NUM_HANDLES, cycles, seed);
@@ -1399,9 +1516,15 @@ module tb_order #(
       $display("directed: %0d cases, %0d replaces accepted, %0d rejected, %0d reports",
                case_index, directed_accepted, directed_rejected, directed_reports);
       // Both traffic phases run every case
+      $display("directed pairs: %0d reports, outcomes %0d %0d %0d %0d (gate and replace rejected,",
+               pair_reports, pair_outcomes[0], pair_outcomes[1], pair_outcomes[2],
+               pair_outcomes[3]);
+      $display("  replace accepted, gate accepted, both accepted)");
       if (case_index != CASE_COUNT || directed_accepted != int'(REPLACE_CASES)
           || directed_rejected != int'(REPLACE_CASES)
-          || directed_reports != 2 * int'(REPLACE_CASES)) begin
+          || directed_reports != 2 * int'(REPLACE_CASES)
+          || pair_reports != 2 * int'(PAIR_CASES) || pair_outcomes[0] == 0
+          || pair_outcomes[1] == 0 || pair_outcomes[2] == 0 || pair_outcomes[3] == 0) begin
         fail("directed cases did not all run as planned");
       end
     end else if (anomaly_count[ANOMALY_OVERFILL] == 0 || anomaly_count[ANOMALY_LATE_FILL] == 0

@@ -1,0 +1,110 @@
+// Execution report applied at L
+
+module szp_exec_apply
+  import szp_pkg::*;
+  import szp_order_pkg::*;
+  import szp_order_lane_pkg::*;
+(
+    // Each step reads only some fields of the records
+    /* verilator lint_off UNUSEDSIGNAL */
+    input exe_rec_t ledger,
+    input order_fwd_t of[1:ORDER_LAST],
+    /* verilator lint_on UNUSEDSIGNAL */
+    output exec_write_t exec_write,
+    output logic free_valid,
+    output logic [SESSION_W-1:0] free_session,
+    output logic [COID_W-1:0] free_coid,
+    output logic [HANDLE_W-1:0] free_handle,
+    output logic [GEN_W-1:0] free_generation,
+    output logic [ANOMALY_W-1:0] anomaly
+);
+  logic [ORDER_LAST:1] accepts;
+
+  // Accept bits of the order lane by stage
+  always_comb begin
+    for (int s = 1; s <= int'(ORDER_LAST); s++) accepts[s] = of[s].accepted;
+  end
+
+  // Apply the report at L on the exact state
+  always_comb begin
+    // Each step reads only some fields of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    exe_rec_t rec;
+    /* verilator lint_on UNUSEDSIGNAL */
+    order_half_t order;
+    // Each step reads only some fields of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    order_state_t state;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic matched;
+    logic live;
+    logic [QTY_W-1:0] fill;
+    logic answers_replace;
+    logic answers_cancel;
+    logic term_after;
+    logic [QTY_W-1:0] leaves_before;
+    logic [QTY_W-1:0] leaves_after;
+    logic replace_after;
+    logic cancel_after;
+    logic closed;
+    exec_half_t row;
+
+    rec = settle(ledger, 10, accepts);
+    order = ledger.copy.order;
+    state = derive(order, ledger.copy.exec);
+    matched = ledger.valid && ledger.matched && !ledger.reallocated;
+    live = matched && state.live;
+    fill = (live && ledger.is_fill) ? ledger.quantity : '0;
+    answers_replace = live && (ledger.is_replaced || ledger.is_replace_rejected)
+        && ledger.replace_pending;
+    answers_cancel = live && ledger.is_cancel_rejected && ledger.cancel_pending;
+    term_after = state.term_select ^ (answers_replace && ledger.is_replaced);
+    leaves_before = leaves_of(order.terms[state.term_select].quantity, state.filled, '0);
+    leaves_after = leaves_of(order.terms[term_after].quantity, state.filled, fill);
+    replace_after = order.replace_request ^ state.replace_response ^ answers_replace;
+    cancel_after = order.cancel_request ^ state.cancel_response ^ answers_cancel;
+    closed = live && (ledger.is_close || (leaves_after == '0 && !replace_after && !cancel_after));
+
+    row.written = 1'b1;
+    row.generation = order.generation;
+    row.term_select = term_after;
+    row.replace_response = state.replace_response ^ answers_replace;
+    row.cancel_response = state.cancel_response ^ answers_cancel;
+    row.closed = closed;
+    row.filled = add_fill(state.filled, fill);
+    row.reserve_seen = order.reserve_toggle;
+    row.reserved = rec.row.reserved;
+    row.reserved_qty = rec.row.reserved_qty;
+
+    exec_write.valid = live && (ledger.is_fill || ledger.is_close || answers_replace
+        || answers_cancel);
+    exec_write.handle = ledger.handle;
+    exec_write.row = row;
+
+    free_valid = closed;
+    free_session = order.session;
+    free_coid = order.coid;
+    free_handle = ledger.handle;
+    free_generation = order.generation;
+
+    anomaly = '0;
+    if (ledger.valid) begin
+      if (!matched) begin
+        if (ledger.is_fill) anomaly[ANOMALY_UNATTRIBUTED] = 1'b1;
+        else anomaly[ANOMALY_UNKNOWN] = 1'b1;
+      end else if (!live) begin
+        if (ledger.is_fill) anomaly[ANOMALY_LATE_FILL] = 1'b1;
+        else anomaly[ANOMALY_UNEXPECTED] = 1'b1;
+      end else if (ledger.is_fill && ledger.quantity > leaves_before) begin
+        anomaly[ANOMALY_OVERFILL] = 1'b1;
+      end else if ((ledger.is_replaced || ledger.is_replace_rejected) && !answers_replace) begin
+        anomaly[ANOMALY_UNEXPECTED] = 1'b1;
+      end else if (ledger.is_cancel_rejected && !answers_cancel) begin
+        anomaly[ANOMALY_UNEXPECTED] = 1'b1;
+      end
+      if (ledger.is_fill && ledger.position_full) anomaly[ANOMALY_POSITION_FULL] = 1'b1;
+    end
+    if (ledger.malformed) anomaly[ANOMALY_MALFORMED] = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,120 @@
+// Order lane writes and context at L
+
+module szp_order_commit
+  import szp_pkg::*;
+  import szp_order_pkg::*;
+  import szp_order_lane_pkg::*;
+(
+    // Each step reads only some fields of the records
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ord_rec_t od[1:ORDER_LAST],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input exec_write_t exec_write,
+    input logic accept,
+    input logic sweep_busy,
+    input logic head_valid,
+    input logic [HANDLE_W-1:0] head_handle,
+    input logic [GEN_W-1:0] head_generation,
+
+    output logic allocate,
+    output order_write_t order_write,
+    output logic [HANDLE_W-1:0] ctx_handle,
+    output logic [GEN_W-1:0] ctx_generation,
+    output order_rec_t ctx_matched
+);
+  // Write the order half
+  always_comb begin
+    // Each step reads only some fields of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    ord_rec_t rec;
+    /* verilator lint_on UNUSEDSIGNAL */
+    order_half_t row;
+    exec_half_t exec;
+    // Each step reads only some fields of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    order_state_t state;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic request;
+
+    rec = od[10];
+    row = rec.copy.order;
+    exec = (exec_write.valid && exec_write.handle == rec.handle) ? exec_write.row : rec.copy.exec;
+    state = derive(rec.copy.order, exec);
+    request = rec.valid && (rec.is_cancel || rec.is_replace) && rec.target;
+
+    if (rec.is_new) begin
+      row = '0;
+      row.valid = 1'b1;
+      row.generation = head_generation;
+      row.session = rec.session;
+      row.account = rec.account;
+      row.instrument = rec.instrument;
+      row.sell = rec.sell;
+      row.coid = rec.coid;
+      row.terms[0] = '{quantity: rec.quantity, magnitude: rec.magnitude};
+      row.negative[0] = rec.negative;
+      row.reserved = rec.product;
+      row.reserved_qty = rec.quantity;
+    end else if (rec.is_cancel) begin
+      row.cancel_request = !row.cancel_request;
+    end else begin
+      row.terms[!state.term_select] = '{quantity: rec.quantity, magnitude: rec.magnitude};
+      row.negative[!state.term_select] = rec.negative;
+      row.replace_request = !row.replace_request;
+      if (state.current) row.reserve_toggle = !exec.reserve_seen;
+      row.reserved = rec.reserved_after;
+      row.reserved_qty = rec.reserved_qty_after;
+    end
+
+    allocate = rec.valid && rec.is_new && accept && head_valid;
+    order_write.valid = !sweep_busy && accept && ((rec.valid && rec.is_new) || request);
+    order_write.allocate = rec.is_new;
+    order_write.handle = rec.is_new ? head_handle : rec.handle;
+    order_write.row = row;
+  end
+
+  // Decided order at L and the live order it matched
+  always_comb begin
+    order_half_t order;
+    exec_half_t exec;
+    // Each step reads only some fields of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    order_state_t state;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic matched;
+    terms_t terms;
+    logic negative;
+
+    order = od[10].copy.order;
+    exec = (exec_write.valid && exec_write.handle == od[10].handle) ? exec_write.row
+        : od[10].copy.exec;
+    state = derive(order, exec);
+    matched = od[10].matched[{od[12].accepted, od[11].accepted}];
+    terms = order.terms[state.term_select];
+    negative = order.negative[state.term_select];
+
+    ctx_handle = '0;
+    ctx_generation = '0;
+    if (od[10].valid && od[10].is_new) begin
+      ctx_handle = head_handle;
+      ctx_generation = head_generation;
+    end else if (od[10].valid && matched) begin
+      ctx_handle = od[10].handle;
+      ctx_generation = order.generation;
+    end
+
+    ctx_matched = '0;
+    if (od[10].valid && matched) begin
+      ctx_matched.session = SESSION_FIELD_W'(order.session);
+      ctx_matched.side = order.sell ? SIDE_SELL : SIDE_BUY;
+      ctx_matched.coid = order.coid;
+      ctx_matched.price = negative ? ~terms.magnitude + 1'b1 : terms.magnitude;
+      ctx_matched.quantity = terms.quantity;
+      ctx_matched.account = order.account;
+      ctx_matched.instrument = order.instrument;
+      ctx_matched.handle = od[10].handle;
+      ctx_matched.generation = order.generation;
+    end
+  end
+
+endmodule

@@ -1,0 +1,115 @@
+// Order lane reservation change at stage 7
+
+module szp_order_reserve
+  import szp_pkg::*;
+  import szp_order_pkg::*;
+  import szp_order_lane_pkg::*;
+(
+    // Each step reads only some fields of the records
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ord_rec_t od[1:ORDER_LAST],
+    input exec_fwd_t xf[1:EXEC_LAST],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input order_write_t order_write,
+    input exec_write_t exec_write,
+    output ord_rec_t to_stage8
+);
+  always_comb begin
+    // Each step reads only some fields of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    ord_rec_t rec;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Each step reads only some fields of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    order_state_t state;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Each step reads only some fields of the record
+    /* verilator lint_off UNUSEDSIGNAL */
+    exec_fwd_t same;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic same_slot;
+    logic [NOTIONAL_W-1:0] filled_notional;
+    logic [NOTIONAL_W-1:0] previous;
+    logic [QTY_W-1:0] previous_qty;
+    logic [NOTIONAL_W:0] change_previous;
+    logic [NOTIONAL_W:0] change_current;
+    logic [NOTIONAL_W:0] change_pending;
+    logic [NOTIONAL_W:0] change_fresh;
+    logic [NOTIONAL_W:0] change;
+    logic [NOTIONAL_W-1:0] new_notional;
+    logic [NOTIONAL_W-1:0] prior;
+    logic [QTY_W-1:0] prior_qty;
+    logic [QTY_W-1:0] new_leaves;
+
+    rec = follow(od[7], 7, order_write, exec_write);
+
+    // Reservation before the slot: a report one to three slots ahead, else the copy
+    state = derive(od[7].copy.order, od[7].copy.exec);
+    previous = state.reserved;
+    previous_qty = state.reserved_qty;
+    for (int j = 3; j >= 1; j--) begin
+      if (od[7].ahead[j] && !od[7].switched && xf[7+j].changed) begin
+        previous = xf[7+j].row.reserved;
+        previous_qty = xf[7+j].row.reserved_qty;
+      end
+    end
+
+    // Candidate changes for each outcome of the report in the same slot
+    filled_notional = od[7].filled_notional;
+    change_previous = change_of(od[7].product, filled_notional, previous);
+    change_current = change_of(od[7].product, filled_notional, xf[7].product_current);
+    change_pending = change_of(od[7].product, filled_notional, xf[7].product_pending);
+    change_fresh = change_of(od[7].product, previous, '0);
+
+    same = xf[7];
+    same_slot = od[7].ahead[0] && !od[7].switched && same.changed;
+    new_notional = od[7].switched ? od[7].product : subtract_wide(od[7].product, filled_notional);
+    change = change_previous;
+    prior = previous;
+    prior_qty = previous_qty;
+    if (od[7].switched) begin
+      change = change_fresh;
+    end else if (same_slot) begin
+      prior = notional_after(same.choice, same.reserved_before, same.product_current,
+                             same.product_pending);
+      prior_qty = quantity_after(same.choice, same.reserved_qty_before, same.leaves_current,
+                                 same.leaves_pending);
+      case (same.choice)
+        AFTER_CURRENT: change = change_current;
+        AFTER_LARGER: begin
+          change = at_least(same.product_current, same.product_pending) ? change_current :
+              change_pending;
+        end
+        default: change = change_previous;
+      endcase
+    end
+
+    // Quantities use the cumulative fill of stage 5
+    new_leaves = leaves_of(od[7].quantity, od[7].switched ? '0 : od[7].filled, '0);
+
+    rec.risk_check = 1'b0;
+    rec.reserve_delta = '0;
+    rec.qty_delta = '0;
+    rec.reserved_after = prior;
+    rec.reserved_qty_after = prior_qty;
+    if (od[7].valid && od[7].is_new) begin
+      rec.risk_check = 1'b1;
+      rec.reserve_delta = od[7].product;
+      rec.qty_delta = od[7].quantity;
+      rec.reserved_after = od[7].product;
+      rec.reserved_qty_after = od[7].quantity;
+    end else if (od[7].valid && od[7].is_replace) begin
+      if (!change[NOTIONAL_W] && change[NOTIONAL_W-1:0] != '0) begin
+        rec.reserve_delta  = change[NOTIONAL_W-1:0];
+        rec.reserved_after = new_notional;
+      end
+      if (new_leaves > prior_qty) begin
+        rec.qty_delta = new_leaves - prior_qty;
+        rec.reserved_qty_after = new_leaves;
+      end
+      rec.risk_check = rec.reserve_delta != '0 || rec.qty_delta != '0;
+    end
+    to_stage8 = rec;
+  end
+
+endmodule
