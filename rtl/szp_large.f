@@ -75,6 +75,7 @@ rtl/config/szp_config_version_select.sv
 rtl/config/szp_config_limit_table.sv
 rtl/config/szp_config_tick_check.sv
 rtl/config/szp_config_stage.sv
+rtl/config/szp_config_regs.sv
 rtl/config/szp_config.sv
 rtl/audit/szp_audit_counters.sv
 rtl/audit/szp_audit_fifo.sv

@@ -41,7 +41,7 @@ module szp_config_limit_table
   row_t ram_read_row[2];
 
   logic [EPOCH_W-1:0] epoch_s1;
-  logic use_1;
+  logic [1:0] select;
   logic [LIMIT_ENTRY_W-1:0] read_data;
 
   // Clear both versions of every row after reset
@@ -97,15 +97,16 @@ module szp_config_limit_table
   end
 
   szp_config_version_select u_select (
-      .tag_0(ram_read_row[0].tag),
-      .tag_1(ram_read_row[1].tag),
-      .epoch(epoch_s1),
-      .use_1(use_1)
+      .tag_0 (ram_read_row[0].tag),
+      .tag_1 (ram_read_row[1].tag),
+      .epoch (epoch_s1),
+      .select(select)
   );
 
   always_comb begin
     read_data = '0;
-    read_data[STORED_W-1:0] = use_1 ? ram_read_row[1].data : ram_read_row[0].data;
+    read_data[STORED_W-1:0] = ({STORED_W{select[0]}} & ram_read_row[0].data)
+        | ({STORED_W{select[1]}} & ram_read_row[1].data);
   end
 
   always_ff @(posedge clk) begin

@@ -38,13 +38,14 @@ module szp_config_stage
   localparam logic [3:0] ERROR_TABLE = 4'd3;
   localparam int unsigned HALF_W = EPOCH_W / 2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     IDLE,
     CHECK,
     TICK_WAIT,
     HOLD_WAIT,
     TAG_HIGH,
     FETCH,
+    LATCH,
     DECIDE,
     STORE
   } state_e;
@@ -63,7 +64,9 @@ module szp_config_stage
   logic tick_consistent;
   logic [HALF_W:0] tag_low;
   logic [HALF_W-1:0] tag_high;
-  logic current_uses_1;
+  logic [EPOCH_W-1:0] fetched_tag[2];
+  logic [LIMIT_ENTRY_W-1:0] fetched_data[2];
+  logic [1:0] current_select;
   logic target_version;
 
   assign target_table = table_select[TABLE_SEL_W-1:0];
@@ -94,12 +97,20 @@ module szp_config_stage
       .consistent(tick_consistent)
   );
 
-  // Version the committed epoch uses, from the rows just read
+  // Register both versions of the row as it arrives from the table
+  always_ff @(posedge clk) begin
+    if (state == LATCH) begin
+      fetched_tag  <= stored_tag[target_table];
+      fetched_data <= stored_data[target_table];
+    end
+  end
+
+  // Version the committed epoch uses, from the registered rows
   szp_config_version_select u_select (
-      .tag_0(stored_tag[target_table][0]),
-      .tag_1(stored_tag[target_table][1]),
-      .epoch(committed),
-      .use_1(current_uses_1)
+      .tag_0 (fetched_tag[0]),
+      .tag_1 (fetched_tag[1]),
+      .epoch (committed),
+      .select(current_select)
   );
 
   always_ff @(posedge clk) begin
@@ -155,14 +166,17 @@ module szp_config_stage
         end
         FETCH: begin
           if (writing && commit) state <= HOLD_WAIT;
-          else if (access_grant[target_table]) state <= DECIDE;
+          else if (access_grant[target_table]) state <= LATCH;
+        end
+        LATCH: begin
+          state <= (writing && commit) ? HOLD_WAIT : DECIDE;
         end
         DECIDE: begin
           if (!writing) begin
             busy  <= 1'b0;
             state <= IDLE;
           end else begin
-            target_version <= !current_uses_1;
+            target_version <= current_select[0];
             state <= commit ? HOLD_WAIT : STORE;
           end
         end
@@ -181,7 +195,7 @@ module szp_config_stage
 
   // Staged reads return the version of the committed epoch
   assign result_valid = state == DECIDE && !writing;
-  assign result = current_uses_1 ? stored_data[target_table][1] : stored_data[target_table][0];
+  assign result = current_select[1] ? fetched_data[1] : fetched_data[0];
 
   // Table access; a commit in the same cycle cancels a write
   always_comb begin

@@ -6,7 +6,7 @@ module szp_config_version_select
     input logic [EPOCH_W-1:0] tag_0,
     input logic [EPOCH_W-1:0] tag_1,
     input logic [EPOCH_W-1:0] epoch,
-    output logic use_1
+    output logic [1:0] select
 );
   localparam int unsigned HALF_W = EPOCH_W / 2;
 
@@ -25,5 +25,8 @@ module szp_config_version_select
   assign eligible_0 = not_after(tag_0, epoch);
   assign eligible_1 = not_after(tag_1, epoch);
   assign newer_1 = !not_after(tag_1, tag_0);
-  assign use_1 = eligible_1 && (!eligible_0 || newer_1);
+
+  // Form each select from the compares on its own, so that neither waits for the other
+  assign select[1] = eligible_1 && (!eligible_0 || newer_1);
+  assign select[0] = !eligible_1 || (eligible_0 && !newer_1);
 endmodule

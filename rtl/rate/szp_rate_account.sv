@@ -72,10 +72,23 @@ module szp_rate_account
   row_t writeback_data;
 
   logic previous_accept;
+  logic from_writeback_next;
+  logic from_writeback;
+  setting_t source_message_setting;
+  setting_t source_order_setting;
+  logic [REFILL_W-1:0] source_message_refill;
+  logic [REFILL_W-1:0] source_order_refill;
+  bound_t previous_message_bound;
+  bound_t previous_order_bound;
+  bound_t held_message_bound;
+  bound_t held_order_bound;
   row_t previous_post[2];
-  row_t pre[2];
-  logic [REFILL_W-1:0] pre_message_refill[2];
-  logic [REFILL_W-1:0] pre_order_refill[2];
+  logic [LEVEL_W-1:0] held_message_level;
+  logic [LEVEL_W-1:0] held_order_level;
+  step_t held_message_step;
+  step_t held_order_step;
+  step_t previous_message_step[2];
+  step_t previous_order_step[2];
   step_t message_step[2];
   step_t order_step[2];
   row_t post[2][2];
@@ -180,39 +193,101 @@ module szp_rate_account
     end
   end
 
-  // Stage 9: start from the slot just ahead when it holds the same row
-  assign previous_post[0] = post_q[previous_accept][0];
-  assign previous_post[1] = post_q[previous_accept][1];
+  // Stage 8: fix the limits of the next step for both rows it can start from
+  // The row two slots ahead is written back exactly when stage 9 looks at it, so the match is
+  // taken here from the stages to keep the compare off the stage 9 path.
+  assign from_writeback_next = stage_q[LAST_STAGE].valid
+      && stage_q[LAST_STAGE].row == stage_q[LAST_STAGE-2].row;
 
   always_comb begin
-    for (int a = 0; a < 2; a++) begin
-      if (stage_q[LAST_STAGE-1].same_previous) begin
-        pre[a] = previous_post[a];
-        pre_message_refill[a] = step_refill(
-          stage_q[LAST_STAGE-1].tick,
-          stage_q[LAST_STAGE].tick,
-          stage_q[LAST_STAGE-1].message_setting.refill
-        );
-        pre_order_refill[a] = step_refill(
-          stage_q[LAST_STAGE-1].tick,
-          stage_q[LAST_STAGE].tick,
-          stage_q[LAST_STAGE-1].order_setting.refill
-        );
-      end else begin
-        pre[a] = stage_next[LAST_STAGE-1].held;
-        pre_message_refill[a] = stage_next[LAST_STAGE-1].message_refill;
-        pre_order_refill[a] = stage_next[LAST_STAGE-1].order_refill;
-      end
+    if (from_writeback_next) begin
+      source_message_setting = stage_q[LAST_STAGE].message_setting;
+      source_order_setting = stage_q[LAST_STAGE].order_setting;
+      source_message_refill = step_refill(
+        stage_q[LAST_STAGE-2].tick,
+        stage_q[LAST_STAGE].tick,
+        stage_q[LAST_STAGE-2].message_setting.refill
+      );
+      source_order_refill = step_refill(
+        stage_q[LAST_STAGE-2].tick,
+        stage_q[LAST_STAGE].tick,
+        stage_q[LAST_STAGE-2].order_setting.refill
+      );
+    end else begin
+      source_message_setting = stage_next[LAST_STAGE-2].held.message.setting;
+      source_order_setting = stage_next[LAST_STAGE-2].held.order.setting;
+      source_message_refill = stage_next[LAST_STAGE-2].message_refill;
+      source_order_refill = stage_next[LAST_STAGE-2].order_refill;
     end
   end
 
-  // Refill, check and charge for both accepts of the slot ahead
+  always_ff @(posedge clk) begin
+    if (rst) from_writeback <= 1'b0;
+    else from_writeback <= from_writeback_next;
+  end
+
+  always_ff @(posedge clk) begin
+    held_message_bound <= bucket_bound(
+        source_message_setting, stage_q[LAST_STAGE-2].message_setting, source_message_refill
+    );
+    held_order_bound <= bucket_bound(
+        source_order_setting, stage_q[LAST_STAGE-2].order_setting, source_order_refill
+    );
+    previous_message_bound <= bucket_bound(
+        stage_q[LAST_STAGE-1].message_setting,
+        stage_q[LAST_STAGE-2].message_setting,
+        step_refill(
+            stage_q[LAST_STAGE-2].tick,
+            stage_q[LAST_STAGE-1].tick,
+            stage_q[LAST_STAGE-2].message_setting.refill)
+    );
+    previous_order_bound <= bucket_bound(
+        stage_q[LAST_STAGE-1].order_setting,
+        stage_q[LAST_STAGE-2].order_setting,
+        step_refill(
+            stage_q[LAST_STAGE-2].tick,
+            stage_q[LAST_STAGE-1].tick,
+            stage_q[LAST_STAGE-2].order_setting.refill)
+    );
+  end
+
+  // Stage 9: step from the held row and from both rows of the slot just ahead
+  assign previous_post[0] = post_q[previous_accept][0];
+  assign previous_post[1] = post_q[previous_accept][1];
+  assign held_message_level = from_writeback ? writeback_data.message.level
+      : stage_q[LAST_STAGE-1].held.message.level;
+  assign held_order_level = from_writeback ? writeback_data.order.level
+      : stage_q[LAST_STAGE-1].held.order.level;
+
+  always_comb begin
+    held_message_step = bucket_step(held_message_level, stage_q[LAST_STAGE-1].message_setting.burst,
+                                    held_message_bound);
+    held_order_step =
+        bucket_step(held_order_level, stage_q[LAST_STAGE-1].order_setting.burst, held_order_bound);
+    for (int a = 0; a < 2; a++) begin
+      previous_message_step[a] = bucket_step(
+        previous_post[a].message.level,
+        stage_q[LAST_STAGE-1].message_setting.burst,
+        previous_message_bound
+      );
+      previous_order_step[a] = bucket_step(
+        previous_post[a].order.level,
+        stage_q[LAST_STAGE-1].order_setting.burst,
+        previous_order_bound
+      );
+    end
+  end
+
+  // Take the slot ahead's result when it holds the same row, for both of its accepts
   always_comb begin
     for (int a = 0; a < 2; a++) begin
-      message_step[a] =
-          bucket_step(pre[a].message, stage_q[LAST_STAGE-1].message_setting, pre_message_refill[a]);
-      order_step[a] =
-          bucket_step(pre[a].order, stage_q[LAST_STAGE-1].order_setting, pre_order_refill[a]);
+      if (stage_q[LAST_STAGE-1].same_previous) begin
+        message_step[a] = previous_message_step[a];
+        order_step[a]   = previous_order_step[a];
+      end else begin
+        message_step[a] = held_message_step;
+        order_step[a]   = held_order_step;
+      end
       message_pass[a] = !stage_q[LAST_STAGE-1].valid || stage_q[LAST_STAGE-1].refresh
           || message_step[a].pass;
       order_pass[a] = !stage_q[LAST_STAGE-1].valid || stage_q[LAST_STAGE-1].refresh

@@ -46,28 +46,44 @@ package szp_rate_pkg;
     logic [LEVEL_W-1:0] taken;
   } step_t;
 
-  // Refill and check in one add depth: the three sums run side by side
-  function automatic step_t bucket_step(input bucket_t bucket, input setting_t setting,
-                                        input logic [REFILL_W-1:0] amount);
+  // Limits of one refill and check that do not depend on the level
+  typedef struct packed {
+    logic changed;
+    logic [LEVEL_W+1:0] cap_above;
+    logic [LEVEL_W+1:0] pass_from;
+    logic [LEVEL_W-1:0] refill;
+    logic [LEVEL_W-1:0] refill_less_token;
+  } bound_t;
+
+  function automatic bound_t bucket_bound(input setting_t remembered, input setting_t setting,
+                                          input logic [REFILL_W-1:0] amount);
     logic [LEVEL_W+1:0] full;
-    logic [LEVEL_W-1:0] sum;
-    logic [LEVEL_W+1:0] less_token;
-    logic [LEVEL_W+1:0] past_full;
+    bound_t bound;
+    full = {2'b00, setting.burst, RATE_FRACTION_W'(0)};
+    bound.changed = remembered != setting;
+    bound.cap_above = full - (LEVEL_W + 2)'(amount);
+    bound.pass_from = (LEVEL_W + 2)'(TOKEN) - (LEVEL_W + 2)'(amount);
+    bound.refill = LEVEL_W'(amount);
+    bound.refill_less_token = LEVEL_W'(amount) - TOKEN;
+    return bound;
+  endfunction
+
+  // Refill, check and charge against limits fixed a stage earlier
+  function automatic step_t bucket_step(input logic [LEVEL_W-1:0] level,
+                                        input logic [SETTING_W-1:0] burst, input bound_t bound);
+    logic signed [LEVEL_W+1:0] wide;
     logic capped;
     step_t step;
-    full = {2'b00, setting.burst, RATE_FRACTION_W'(0)};
-    sum = bucket.level + LEVEL_W'(amount);
-    less_token = {2'b00, bucket.level} + (LEVEL_W + 2)'(amount) - (LEVEL_W + 2)'(TOKEN);
-    past_full = {2'b00, bucket.level} + (LEVEL_W + 2)'(amount) - full - 1'b1;
-    capped = bucket.setting != setting || !past_full[LEVEL_W+1];
-    step.level = capped ? full[LEVEL_W-1:0] : sum;
-    step.pass = setting.burst == '0 || capped || !less_token[LEVEL_W+1];
-    if (setting.burst == '0) begin
+    wide = {2'b00, level};
+    capped = bound.changed || wide > $signed(bound.cap_above);
+    step.level = capped ? {burst, RATE_FRACTION_W'(0)} : level + bound.refill;
+    step.pass = burst == '0 || capped || wide >= $signed(bound.pass_from);
+    if (burst == '0) begin
       step.taken = step.level;
     end else if (capped) begin
-      step.taken = {setting.burst - 1'b1, RATE_FRACTION_W'(0)};
+      step.taken = {burst - 1'b1, RATE_FRACTION_W'(0)};
     end else begin
-      step.taken = less_token[LEVEL_W-1:0];
+      step.taken = level + bound.refill_less_token;
     end
     return step;
   endfunction

@@ -35,6 +35,10 @@ module szp_config_chk
     input logic [EPOCH_W-1:0] read_tag_0[4],
     input logic [EPOCH_W-1:0] read_tag_1[4],
     input logic [EPOCH_W-1:0] read_epoch[4],
+    input logic static_global_read,
+    input logic rate_global_read,
+    input logic [EPOCH_W-1:0] static_global_epoch,
+    input logic [EPOCH_W-1:0] rate_global_epoch,
 
     input logic command_valid,
     input logic command_ready,
@@ -101,6 +105,12 @@ module szp_config_chk
   assert property (@(posedge clk) disable iff (rst)
       (|access_grant) && access_write |-> access_tag == committed + 1);
 
+  // One global read serves the static checks and the rate buckets with one epoch. A static
+  // read must therefore come with a rate read of the same epoch.
+  assert property (@(posedge clk) disable iff (rst) static_global_read |-> rate_global_read);
+  assert property (@(posedge clk) disable iff (rst) static_global_read && rate_global_read
+      |-> static_global_epoch == rate_global_epoch);
+
   // Requests hold until taken
   assert property (@(posedge clk) disable iff (rst)
       command_valid && !command_ready |=> command_valid && $stable(
@@ -165,6 +175,10 @@ bind szp_config szp_config_chk u_config_chk (
     .read_epoch(
     '{u_account.epoch_s1, u_instrument.epoch_s1, u_session.epoch_s1, u_global.epoch_s1}
     ),
+    .static_global_read(static_global_limits.rd_en),
+    .rate_global_read(rate_global_limits.rd_en),
+    .static_global_epoch(static_global_limits.rd_epoch),
+    .rate_global_epoch(rate_global_limits.rd_epoch),
     .command_valid(instrument_command.req_valid),
     .command_ready(instrument_command.req_ready),
     .command_op(instrument_command.req_op),

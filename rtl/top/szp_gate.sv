@@ -126,7 +126,6 @@ module szp_gate #(
   szp_limit_read_if #(.INDEX_W(16)) account_limits (.clk(clk));
   szp_limit_read_if #(.INDEX_W(16)) instrument_limits (.clk(clk));
   szp_limit_read_if #(.INDEX_W(16)) session_limits (.clk(clk));
-  szp_limit_read_if #(.INDEX_W(16)) global_limits (.clk(clk));
   szp_limit_read_if #(.INDEX_W(16)) static_global_limits (.clk(clk));
   szp_limit_read_if #(.INDEX_W(16)) rate_global_limits (.clk(clk));
   szp_verdict_if static_verdict (.clk(clk));
@@ -195,14 +194,6 @@ module szp_gate #(
 
   // Hold a session's orders while it has gate cancels waiting
   assign kill_hold = kill_waiting;
-
-  // Share the global limits read between static checks and rate buckets
-  assign global_limits.rd_en = static_global_limits.rd_en | rate_global_limits.rd_en;
-  assign global_limits.rd_index = '0;
-  assign global_limits.rd_epoch = rate_global_limits.rd_en ? rate_global_limits.rd_epoch
-      : static_global_limits.rd_epoch;
-  assign static_global_limits.rd_data = global_limits.rd_data;
-  assign rate_global_limits.rd_data = global_limits.rd_data;
 
   // Rate buckets
   szp_rate #(
@@ -478,7 +469,8 @@ module szp_gate #(
       .account_limits(account_limits),
       .instrument_limits(instrument_limits),
       .session_limits(session_limits),
-      .global_limits(global_limits),
+      .static_global_limits(static_global_limits),
+      .rate_global_limits(rate_global_limits),
       .record_done(record_done),
       .epoch(epoch),
       .commit(commit_pulse),

@@ -10,6 +10,7 @@ rtl/config/szp_config_epoch_counter.sv
 rtl/config/szp_config_epoch.sv
 rtl/config/szp_config_tick_check.sv
 rtl/config/szp_config_stage.sv
+rtl/config/szp_config_regs.sv
 rtl/config/szp_config.sv
 rtl/sva/szp_config_chk.sv
 rtl/sva/szp_ram_1rw_checker.sv

@@ -70,7 +70,8 @@ module tb_config #(
   szp_limit_read_if #(.INDEX_W(ACCOUNT_FIELD_W)) account_limits (.clk(clk));
   szp_limit_read_if #(.INDEX_W(INSTRUMENT_INDEX_W)) instrument_limits (.clk(clk));
   szp_limit_read_if #(.INDEX_W(SESSION_W)) session_limits (.clk(clk));
-  szp_limit_read_if #(.INDEX_W(1)) global_limits (.clk(clk));
+  szp_limit_read_if #(.INDEX_W(1)) static_global_limits (.clk(clk));
+  szp_limit_read_if #(.INDEX_W(1)) rate_global_limits (.clk(clk));
   szp_cmd_if instrument_command (.clk(clk));
   szp_readback_if readback (.clk(clk));
 
@@ -86,7 +87,8 @@ module tb_config #(
       .account_limits(account_limits),
       .instrument_limits(instrument_limits),
       .session_limits(session_limits),
-      .global_limits(global_limits),
+      .static_global_limits(static_global_limits),
+      .rate_global_limits(rate_global_limits),
       .record_done(record_done),
       .epoch(epoch),
       .commit(commit_pulse),
@@ -133,6 +135,7 @@ module tb_config #(
   // Limit table model
   version_t versions[TABLES][int][$];
   request_t requests[TABLES][int];
+  logic static_reads[int];
   int read_rate;
   int forced_record;
   int unsigned forced_index[TABLES];
@@ -479,6 +482,7 @@ module tb_config #(
     logic enable;
     int unsigned index;
     logic [EPOCH_W-1:0] read_epoch;
+    logic static_read;
 
     record_done = records_on && $urandom_range(0, 5) == 0;
     if (record_done) any_record = 1'b1;
@@ -514,9 +518,15 @@ module tb_config #(
           session_limits.rd_epoch = enable ? read_epoch : random64();
         end
         default: begin
-          global_limits.rd_en = enable;
-          global_limits.rd_index = 1'($urandom());
-          global_limits.rd_epoch = enable ? read_epoch : random64();
+          // Share the global read as the static checks and the rate buckets do
+          static_read = enable && $urandom_range(0, 1) == 1;
+          if (static_read) static_reads[cycle] = 1'b1;
+          rate_global_limits.rd_en = enable;
+          rate_global_limits.rd_index = 1'($urandom());
+          rate_global_limits.rd_epoch = enable ? read_epoch : random64();
+          static_global_limits.rd_en = static_read;
+          static_global_limits.rd_index = 1'($urandom());
+          static_global_limits.rd_epoch = static_read ? read_epoch : random64();
         end
       endcase
     end
@@ -599,9 +609,17 @@ module tb_config #(
           0: got = account_limits.rd_data;
           1: got = instrument_limits.rd_data;
           2: got = session_limits.rd_data;
-          default: got = global_limits.rd_data;
+          default: got = rate_global_limits.rd_data;
         endcase
         table_reads++;
+        if (t == TABLES - 1 && static_reads.exists(cycle - 2)) begin
+          static_reads.delete(cycle - 2);
+          if (static_global_limits.rd_data !== expected) begin
+            $display("ERROR cycle %0d: static global read %h, expected %h", cycle,
+                     static_global_limits.rd_data[63:0], expected[63:0]);
+            errors++;
+          end
+        end
         if (got !== expected) begin
           $display("ERROR cycle %0d: table %0d index %0d epoch %0h read %h, expected %h", cycle, t,
                    request.index, request.epoch, got[63:0], expected[63:0]);
