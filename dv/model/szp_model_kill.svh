@@ -336,8 +336,10 @@ class szp_kill_model;
     return txn;
   endfunction
 
-  // Check a gate cancel against the order state at its serialization point and apply it
-  function void apply(szp_gate_cancel_txn txn);
+  // Check a gate cancel against the order state at its serialization point and apply it. The
+  // result holds the fields that the order state gives the gate cancel, or the record as seen when
+  // the model has no such order.
+  function order_rec_t apply(szp_gate_cancel_txn txn);
     order_rec_t out = txn.order();
     order_rec_t expected = '0;
     szp_model_order order = model.orders.exists(out.handle) ? model.orders[out.handle] : null;
@@ -355,7 +357,7 @@ class szp_kill_model;
       model.error($sformatf(
                   "gate cancel on session %0d for handle %0d generation %0d at cycle %0d: no kill found it live at its boundary",
                   session, out.handle, out.generation, txn.first_beat));
-      return;
+      return out;
     end
     kill = candidate.kill;
     candidate.sent = 1;
@@ -433,6 +435,7 @@ class szp_kill_model;
                   kill.sent[session], kill.describe(), session,
                   txn.first_beat - kill.write_cycle, kill.sent[session], cancel_gap[session]));
     end
+    return order == null ? out : expected;
   endfunction
 
   static function string fields_differ(order_rec_t expected, order_rec_t out);

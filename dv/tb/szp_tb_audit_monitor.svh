@@ -7,15 +7,20 @@ class szp_tb_audit_beat;
   logic last;
 endclass
 
+// A gate cancel as the model found it, waiting for its audit record
+class szp_tb_audit_gate_cancel;
+  audit_rec_t rec;
+  longint first_beat;
+endclass
+
 class szp_tb_audit_monitor;
-  localparam longint LEDGER_STAGE = 10;
   localparam int AUDIT_HIGH_WATER = 80;
 
-  // Beats accepted on m_aud, filled by the bound probe
-  static szp_tb_audit_beat beats[$];
-  static longint drained;
-  static bit probe_bound;
+  // Beats accepted on m_aud
+  szp_tb_audit_beat beats[$];
+  longint drained;
 
+  int num_sessions;
   longint ptp_base;
   audit_rec_t seen[$];
   audit_rec_t expected[$];
@@ -24,9 +29,23 @@ class szp_tb_audit_monitor;
   longint next_sequence;
   longint last_commit_slot;
   int records_checked;
+  int flagged_checked;
   int commits_checked;
   int gate_cancels_seen;
+  int gate_cancels_checked;
   int mismatches;
+
+  // Gate cancels by session, from the stream and from the model, paired in order
+  audit_rec_t gate_seen[MAX_SESSIONS][$];
+  szp_tb_audit_gate_cancel gate_expected[MAX_SESSIONS][$];
+
+  // Slot of the last record in stream order, and whether it was an order or gate cancel record
+  longint last_slot;
+  bit last_slot_closed;
+
+  // A reset can cut records off only where the test allows it
+  bit lost_at_reset_allowed;
+  int lost_at_reset;
 
   // Ledger cycles of records that can still be written, for the FIFO estimate
   longint pending_ledger[$];
@@ -35,24 +54,40 @@ class szp_tb_audit_monitor;
   int high_water;
   int peak;
 
-  function new(longint ptp_base);
+  function new(longint ptp_base, int num_sessions);
     this.ptp_base = ptp_base;
+    this.num_sessions = num_sessions;
     high_water = AUDIT_HIGH_WATER;
+    lost_at_reset_allowed = $test$plusargs("audit_lost_at_reset");
     reset();
   endfunction
 
-  static function void take_beat(longint cycle, logic [AUDIT_BEAT_W-1:0] data,
-                                 logic [AUDIT_BEAT_W/8-1:0] keep, logic last);
+  function void take_beat(longint cycle, logic [AUDIT_BEAT_W-1:0] data,
+                          logic [AUDIT_BEAT_W/8-1:0] keep, logic last);
     szp_tb_audit_beat beat = new();
     beat.cycle = cycle;
-    beat.data = data;
-    beat.keep = keep;
-    beat.last = last;
+    beat.data  = data;
+    beat.keep  = keep;
+    beat.last  = last;
     beats.push_back(beat);
     drained += keep[AUDIT_BEAT_W/8-1] ? 2 : 1;
   endfunction
 
+  // Records still open at a reset were cut off by it
   function void reset();
+    int open = expected.size() + seen.size() + commit_cycles.size();
+    for (int session = 0; session < MAX_SESSIONS; session++) begin
+      open += gate_seen[session].size() + gate_expected[session].size();
+      gate_seen[session].delete();
+      gate_expected[session].delete();
+    end
+    if (open > 0 && lost_at_reset_allowed) begin
+      lost_at_reset += open;
+      $display("audit: %0d records open at the reset are not checked (+audit_lost_at_reset)", open);
+    end else if (open > 0) begin
+      error($sformatf(
+            "audit stream has %0d records open at a reset, without +audit_lost_at_reset", open));
+    end
     beats.delete();
     seen.delete();
     expected.delete();
@@ -64,6 +99,8 @@ class szp_tb_audit_monitor;
     commits_total = 0;
     next_sequence = 0;
     last_commit_slot = -1;
+    last_slot = -1;
+    last_slot_closed = 0;
   endfunction
 
   function longint timestamp_of(longint cycle);
@@ -95,7 +132,7 @@ class szp_tb_audit_monitor;
   endfunction
 
   function void expect_report(szp_txn txn, logic [ANOMALY_W-1:0] anomaly, u64_t epoch);
-    exec_rec_t report = txn.exec();
+    exec_rec_t  report = txn.exec();
     audit_rec_t rec = '0;
     if (anomaly == 0) begin
       drop_pending(txn.slot + LEDGER_STAGE);
@@ -118,6 +155,31 @@ class szp_tb_audit_monitor;
     rec.price = report.last_price;
     rec.quantity = report.last_qty;
     expected.push_back(rec);
+  endfunction
+
+  // A gate cancel that left on m_ord, with the fields of the order state it was checked against
+  function void expect_gate_cancel(szp_txn txn, order_rec_t fields, longint first_beat);
+    szp_tb_audit_gate_cancel item = new();
+    item.rec = '0;
+    item.rec.epoch = fields.epoch;
+    item.rec.kind = AUDIT_GATE_CANCEL;
+    item.rec.session = 8'(txn.session);
+    item.rec.reason = fields.reason;
+    item.rec.seq_num = fields.seq_num;
+    item.rec.handle = fields.handle;
+    item.rec.generation = fields.generation;
+    item.rec.msg_type = fields.msg_type;
+    item.rec.coid = fields.coid;
+    item.rec.account = fields.account;
+    item.rec.side = fields.side;
+    item.rec.tif = fields.tif;
+    item.rec.flags = fields.flags;
+    item.rec.instrument = fields.instrument;
+    item.rec.price = fields.price;
+    item.rec.quantity = fields.quantity;
+    item.first_beat = first_beat;
+    gate_expected[txn.session].push_back(item);
+    match_gate_cancels(txn.session);
   endfunction
 
   function void expect_commit(longint cycle, u64_t epoch);
@@ -162,7 +224,8 @@ class szp_tb_audit_monitor;
       szp_tb_audit_beat beat = beats.pop_front();
       check_beat(beat);
       seen.push_back(audit_rec_t'(beat.data[AUDIT_RECORD_W-1:0]));
-      if (beat.keep[AUDIT_BEAT_W/8-1]) seen.push_back(audit_rec_t'(beat.data[AUDIT_BEAT_W-1-:AUDIT_RECORD_W]));
+      if (beat.keep[AUDIT_BEAT_W/8-1])
+        seen.push_back(audit_rec_t'(beat.data[AUDIT_BEAT_W-1-:AUDIT_RECORD_W]));
     end
     while (seen.size() > 0) begin
       audit_rec_t rec = seen[0];
@@ -170,9 +233,10 @@ class szp_tb_audit_monitor;
         break;
       void'(seen.pop_front());
       check_sequence(rec);
+      if (rec.kind != AUDIT_COMMIT) check_slot_order(rec);
       case (rec.kind)
         AUDIT_COMMIT: check_commit(rec);
-        AUDIT_GATE_CANCEL: gate_cancels_seen++;
+        AUDIT_GATE_CANCEL: take_gate_cancel(rec);
         AUDIT_ACCEPT, AUDIT_REJECT, AUDIT_EXEC_FLAGGED: check_record(rec, expected.pop_front());
         default: error($sformatf("audit record %0d has kind %0d", rec.audit_sequence, rec.kind));
       endcase
@@ -182,8 +246,8 @@ class szp_tb_audit_monitor;
   function void check_beat(szp_tb_audit_beat beat);
     logic [AUDIT_BEAT_W/16-1:0] upper_keep = beat.keep[AUDIT_BEAT_W/8-1-:AUDIT_BEAT_W/16];
     if (beat.keep[AUDIT_BEAT_W/16-1:0] != '1 || !(upper_keep inside {'0, '1}) || !beat.last) begin
-      error($sformatf("m_aud beat at cycle %0d has tkeep %032h tlast %0b", beat.cycle, beat.keep,
-                      beat.last));
+      error($sformatf(
+            "m_aud beat at cycle %0d has tkeep %032h tlast %0b", beat.cycle, beat.keep, beat.last));
     end
     if (upper_keep == '0 && beat.data[AUDIT_BEAT_W-1-:AUDIT_RECORD_W] != '0) begin
       error($sformatf("m_aud beat at cycle %0d carries data in an empty record 1", beat.cycle));
@@ -195,6 +259,74 @@ class szp_tb_audit_monitor;
       error($sformatf("audit_sequence %0d where %0d was due", rec.audit_sequence, next_sequence));
     end
     next_sequence = longint'(rec.audit_sequence) + 1;
+  endfunction
+
+  // Slots follow in order, and a slot yields a flagged report ahead of at most one order record
+  function void check_slot_order(audit_rec_t rec);
+    longint slot = longint'(rec.slot);
+    bit closes = rec.kind != AUDIT_EXEC_FLAGGED;
+    if (slot < last_slot || (slot == last_slot && (last_slot_closed || !closes))) begin
+      error($sformatf(
+            "audit record %0d (kind %0d) of slot %0d follows a record of slot %0d",
+            rec.audit_sequence,
+            rec.kind,
+            slot,
+            last_slot
+            ));
+    end
+    last_slot = slot;
+    last_slot_closed = closes;
+  endfunction
+
+  // A gate cancel takes a slot of its own session, and its record is stamped at that slot's L
+  function void take_gate_cancel(audit_rec_t rec);
+    int session = int'(rec.session);
+    gate_cancels_seen++;
+    if (session >= num_sessions) begin
+      error($sformatf(
+            "audit record %0d is a gate cancel of session %0d", rec.audit_sequence, session));
+      return;
+    end
+    if (longint'(rec.slot) % num_sessions != session) begin
+      error($sformatf(
+            "audit record %0d is a gate cancel of session %0d in slot %0d",
+            rec.audit_sequence,
+            session,
+            rec.slot
+            ));
+    end
+    gate_seen[session].push_back(rec);
+    match_gate_cancels(session);
+  endfunction
+
+  // Pair the gate cancels of a session in order, the stream's with the model's
+  function void match_gate_cancels(int session);
+    while (gate_seen[session].size() > 0 && gate_expected[session].size() > 0) begin
+      audit_rec_t rec = gate_seen[session].pop_front();
+      szp_tb_audit_gate_cancel item = gate_expected[session].pop_front();
+      audit_rec_t want = item.rec;
+      want.slot = rec.slot;
+      want.timestamp = timestamp_of(longint'(rec.slot) + LEDGER_STAGE);
+      want.audit_sequence = rec.audit_sequence;
+      gate_cancels_checked++;
+      if (longint'(rec.slot) + LEDGER_STAGE >= item.first_beat) begin
+        error($sformatf(
+              "audit record %0d: gate cancel of slot %0d left on m_ord at cycle %0d",
+              rec.audit_sequence,
+              rec.slot,
+              item.first_beat
+              ));
+      end
+      if (last_commit_slot >= 0 && longint'(rec.slot) + LEDGER_STAGE < last_commit_slot) begin
+        error($sformatf(
+              "audit record %0d of slot %0d follows the commit of cycle %0d",
+              rec.audit_sequence,
+              rec.slot,
+              last_commit_slot
+              ));
+      end
+      compare(want, rec);
+    end
   endfunction
 
   // A commit record carries only its own fields
@@ -218,9 +350,14 @@ class szp_tb_audit_monitor;
   function void check_record(audit_rec_t rec, audit_rec_t want);
     want.audit_sequence = rec.audit_sequence;
     records_checked++;
+    if (rec.kind == AUDIT_EXEC_FLAGGED) flagged_checked++;
     if (last_commit_slot >= 0 && longint'(rec.slot) + LEDGER_STAGE < last_commit_slot) begin
-      error($sformatf("audit record %0d of slot %0d follows the commit of cycle %0d",
-                      rec.audit_sequence, rec.slot, last_commit_slot));
+      error($sformatf(
+            "audit record %0d of slot %0d follows the commit of cycle %0d",
+            rec.audit_sequence,
+            rec.slot,
+            last_commit_slot
+            ));
     end
     compare(want, rec);
   endfunction
@@ -228,8 +365,9 @@ class szp_tb_audit_monitor;
   function void compare(audit_rec_t want, audit_rec_t rec);
     if (rec === want) return;
     mismatches++;
-    error($sformatf("audit record %0d differs:%s (expected/seen)", rec.audit_sequence,
-                    field_diff(want, rec)));
+    error($sformatf(
+          "audit record %0d differs:%s (expected/seen)", rec.audit_sequence, field_diff(want, rec)
+          ));
   endfunction
 
   static function string field_diff(audit_rec_t want, audit_rec_t rec);
@@ -276,13 +414,30 @@ class szp_tb_audit_monitor;
 
   // Every expected record must have arrived
   function void finish();
-    if (!probe_bound) szp_tb_log::error("audit check requested but no m_aud probe is bound");
+    int gate_missing = 0;
+    int gate_unmatched = 0;
+    for (int session = 0; session < MAX_SESSIONS; session++) begin
+      gate_missing += gate_expected[session].size();
+      gate_unmatched += gate_seen[session].size();
+    end
     if (expected.size() != 0 || seen.size() != 0 || commit_cycles.size() != 0) begin
       szp_tb_log::error($sformatf(
                         "audit stream ends with %0d records missing, %0d unmatched, %0d commits missing",
-                        expected.size(), seen.size(), commit_cycles.size()));
+                        expected.size(),
+                        seen.size(),
+                        commit_cycles.size()
+                        ));
     end
-    $display("audit records %0d checked, commits %0d, gate cancels %0d, peak FIFO bound %0d",
-             records_checked, commits_checked, gate_cancels_seen, peak);
+    if (gate_missing != 0 || gate_unmatched != 0) begin
+      szp_tb_log::error($sformatf(
+                        "audit stream ends with %0d gate cancel records missing and %0d unmatched",
+                        gate_missing,
+                        gate_unmatched
+                        ));
+    end
+    $display(
+        "audit: %0d decision and report records checked (%0d flagged reports), %0d gate cancels, %0d commits, %0d cut off by a reset, peak FIFO bound %0d",
+        records_checked, flagged_checked, gate_cancels_checked, commits_checked, lost_at_reset,
+        peak);
   endfunction
 endclass

@@ -45,6 +45,9 @@ class szp_tb_env;
   localparam int INSTR_FULL = 2;
   localparam int INSTR_NOT_FOUND = 3;
   localparam int INSTR_BAD_INDEX = 4;
+  localparam int COUNTER_TABLE = 3;
+  localparam int READ_COUNTERS = 1;
+  localparam int CLEAR_COUNTERS = 2;
 
   function new(string test_name, int num_sessions, int num_accounts, int num_instruments,
                int num_handles, virtual szp_tb_misc_if misc);
@@ -88,7 +91,7 @@ class szp_tb_env;
   endfunction
 
   task start();
-    if ($test$plusargs("check_audit")) board.audit = new(model.ptp_base);
+    board.audit = new(model.ptp_base, num_sessions);
     if (!$value$plusargs("audit_stall=%d", audit_stall_percent)) audit_stall_percent = 0;
     misc.rst <= 1;
     misc.link_up <= '1;
@@ -124,7 +127,7 @@ class szp_tb_env;
         if (cycle % 10000 == 0) venues[session].prune(cycle);
       end
       board.step(cycle);
-      if (board.audit != null) audit_step();
+      audit_step();
       watchdog();
       misc.audit_tready <= audit_ready();
     end
@@ -167,6 +170,9 @@ class szp_tb_env;
     end
     reference_input.sample(cycle);
     if (misc.rst) return;
+    if (misc.audit_tvalid && misc.audit_tready) begin
+      board.audit.take_beat(cycle, misc.audit_tdata, misc.audit_tkeep, misc.audit_tlast);
+    end
 
     // Inputs first, in completion order, then decisions
     for (int session = 0; session < num_sessions; session++) begin
@@ -292,7 +298,7 @@ class szp_tb_env;
     if (data_cycle >= 0) begin
       model.commit(data_cycle);
       last_commit = data_cycle;
-      if (board.audit != null) board.audit.expect_commit(data_cycle, model.committed_epoch(data_cycle));
+      board.audit.expect_commit(data_cycle, model.committed_epoch(data_cycle));
     end
   endtask
 
@@ -555,6 +561,67 @@ class szp_tb_env;
     model.check_invariants("end of test");
     check_registers();
     check_ledgers();
+    check_all_counters();
+  endtask
+
+  // Read one account's counters, with command 1 to read and 2 to read and clear
+  task read_counters(int account, int command, output bit hit,
+                     output logic [LIMIT_ENTRY_W-1:0] data);
+    logic [31:0] status;
+    logic [31:0] word_value;
+    write(REG_READ_TABLE, 32'(COUNTER_TABLE));
+    write(REG_READ_INDEX, 32'(account));
+    write(REG_READ_CMD, 32'(command));
+    do read(REG_READ_STATUS, status); while (status[0]);
+    hit  = status[1];
+    data = '0;
+    for (int word = 0; word < szp_tb_scoreboard::COUNTER_WORDS; word++) begin
+      read(REG_READ_DATA + 16'(4 * word), word_value);
+      data[32*word+:32] = word_value;
+    end
+  endtask
+
+  // Compare one account's counters with the model's counts
+  task check_counters(int account, int command = READ_COUNTERS);
+    bit hit;
+    logic [LIMIT_ENTRY_W-1:0] data;
+    int unsigned want;
+    bit in_range = account < num_accounts;
+    bit counted = in_range && board.account_counts.exists(account);
+    read_counters(account, command, hit, data);
+    if (hit != in_range) begin
+      szp_tb_log::error($sformatf("counters of account %0d: hit %0b", account, hit));
+    end
+    for (int word = 0; word < szp_tb_scoreboard::COUNTER_WORDS; word++) begin
+      want = counted ? board.account_counts[account][word] : 0;
+      if (data[32*word+:32] != want) begin
+        szp_tb_log::error($sformatf(
+                          "counters of account %0d (command %0d): word %0d is %0d, model %0d",
+                          account,
+                          command,
+                          word,
+                          data[32*word+:32],
+                          want
+                          ));
+      end
+    end
+  endtask
+
+  // Every account that the model counted, a few that it did not, and one out of range
+  task check_all_counters(int untouched = 3);
+    int accounts  [$];
+    int spare = 0;
+    foreach (board.account_counts[account]) accounts.push_back(account);
+    for (int tries = 0; tries < 64 && spare < untouched; tries++) begin
+      int account = int'($urandom_range(num_accounts - 1));
+      if (board.account_counts.exists(account) || account inside {accounts}) continue;
+      accounts.push_back(account);
+      spare++;
+    end
+    foreach (accounts[k]) check_counters(accounts[k]);
+    check_counters(num_accounts);
+    $display("counters: %0d accounts compared (%0d untouched) and one out of range",
+             accounts.size(), spare);
   endtask
 
   // Register accesses answered with an error
@@ -787,7 +854,7 @@ class szp_tb_env;
     if (finished) return;
     finished = 1;
     board.report_latency();
-    if (board.audit != null) board.audit.finish();
+    board.audit.finish();
     $display(
         "orders %0d (accepted %0d, rejected %0d), reports %0d, anomalies %0d, free outcomes %0d",
         board.orders_done, model.accepted_count, model.rejected_count, board.reports_done,

@@ -3,6 +3,9 @@
 interface szp_tb_misc_if (
     input logic clk
 );
+  import szp_pkg::MAX_SESSIONS;
+  import szp_pkg::AUDIT_BEAT_W;
+
   logic rst;
   longint cycle;
   logic [63:0] ptp_base;
@@ -10,6 +13,7 @@ interface szp_tb_misc_if (
   logic irq;
   logic audit_tvalid;
   logic audit_tready;
-
-  import szp_pkg::MAX_SESSIONS;
+  logic [AUDIT_BEAT_W-1:0] audit_tdata;
+  logic [AUDIT_BEAT_W/8-1:0] audit_tkeep;
+  logic audit_tlast;
 endinterface

@@ -2,6 +2,13 @@
 
 `include "szp_tb_audit_monitor.svh"
 
+// One record's counter words, kept for an account whose counters race a clear
+class szp_tb_count_event;
+  longint slot;
+  bit exec;
+  int words[$];
+endclass
+
 class szp_tb_scoreboard;
   szp_gate_model model;
   int num_sessions;
@@ -54,7 +61,11 @@ class szp_tb_scoreboard;
   // Per-account counters as the model decided, by account and word
   int unsigned account_counts[int][COUNTER_WORDS];
 
-  // Audit stream check, only with +check_audit
+  // Counter updates of watched accounts in serialization order
+  bit counter_watch[int];
+  szp_tb_count_event counter_events[int][$];
+
+  // Audit stream check
   szp_tb_audit_monitor audit;
 
   function new(szp_gate_model model, int num_sessions);
@@ -70,6 +81,7 @@ class szp_tb_scoreboard;
   function void reset();
     serial.delete();
     account_counts.delete();
+    counter_events.delete();
     references_dropped = 0;
     if (audit != null) audit.reset();
     for (int session = 0; session < MAX_SESSIONS; session++) begin
@@ -213,7 +225,7 @@ class szp_tb_scoreboard;
       if (model.kill.armed()) model.kill.settle(cycle, serial);
       void'(serial.pop_front());
       if (head.kind == KIND_ORDER) process_order(head);
-      else if ($cast(gate_cancel, head)) model.kill.apply(gate_cancel);
+      else if ($cast(gate_cancel, head)) apply_gate_cancel(gate_cancel);
       else process_report(head);
       head.processed = 1;
       if (++since_invariant >= invariant_period) begin
@@ -221,6 +233,11 @@ class szp_tb_scoreboard;
         model.check_invariants($sformatf("cycle %0d", cycle));
       end
     end
+  endfunction
+
+  function void apply_gate_cancel(szp_gate_cancel_txn txn);
+    order_rec_t fields = model.kill.apply(txn);
+    if (audit != null) audit.expect_gate_cancel(txn, fields, txn.first_beat);
   endfunction
 
   function void process_report(szp_txn txn);
@@ -305,11 +322,11 @@ class szp_tb_scoreboard;
           $sformatf("%s: decision fields differ: %s", txn.describe(), field_diff(expected, out)));
     end
     if (audit != null) audit.expect_decision(txn, expected, txn.on_reject_port);
-    count_order(in.account, applied);
+    count_order(in.account, applied, txn.slot);
     void'(model.apply_order(txn, applied));
   endfunction
 
-  function void count_order(int account, int reason);
+  function void count_order(int account, int reason, longint slot);
     int word;
     if (account >= model.num_accounts) return;
     if (!account_counts.exists(account)) account_counts[account] = '{default: 0};
@@ -326,17 +343,34 @@ class szp_tb_scoreboard;
     else if (reason <= REASON_POSITION_SHORT_LIMIT) word = COUNT_REJECT_EXPOSURE;
     else word = COUNT_REJECT_CAPACITY;
     account_counts[account][word]++;
+    if (counter_watch.exists(account)) begin
+      int words[$];
+      words.push_back(COUNT_DECIDED);
+      words.push_back(word);
+      note_counts(account, slot, 0, words);
+    end
+  endfunction
+
+  function void note_counts(int account, longint slot, bit exec, int words[$]);
+    szp_tb_count_event item = new();
+    item.slot  = slot;
+    item.exec  = exec;
+    item.words = words;
+    counter_events[account].push_back(item);
   endfunction
 
   function void count_report(szp_txn txn, logic [ANOMALY_W-1:0] anomaly);
     exec_rec_t report = txn.exec();
     int account = int'(report.account);
+    int words[$];
     if (account >= model.num_accounts) return;
     if (!account_counts.exists(account)) account_counts[account] = '{default: 0};
-    account_counts[account][COUNT_REPORTS]++;
+    words.push_back(COUNT_REPORTS);
     if (txn.frame_reason == REASON_NONE && report.msg_type inside {EXEC_PARTIAL_FILL, EXEC_FILL})
-      account_counts[account][COUNT_FILLS]++;
-    if (anomaly != 0) account_counts[account][COUNT_FLAGGED]++;
+      words.push_back(COUNT_FILLS);
+    if (anomaly != 0) words.push_back(COUNT_FLAGGED);
+    foreach (words[k]) account_counts[account][words[k]]++;
+    if (counter_watch.exists(account)) note_counts(account, txn.slot, 1, words);
   endfunction
 
   // Whether the model can follow a decision the design took

@@ -131,7 +131,12 @@ module tb_gate #(
   // PTP time advances 2.56 ns per cycle
   assign ptp_time = misc.ptp_base + 64'((cycle * 256) / 100);
   assign misc.irq = irq;
+
+  // Audit stream for the environment's monitor
   assign misc.audit_tvalid = m_aud_tvalid;
+  assign misc.audit_tdata = m_aud_tdata;
+  assign misc.audit_tkeep = m_aud_tkeep;
+  assign misc.audit_tlast = m_aud_tlast;
 
   szp_gate #(
       .NUM_SESSIONS(NUM_SESSIONS),

@@ -154,6 +154,14 @@ class szp_test_catalog;
         szp_test_kill_disconnect test = new(env);
         return test;
       end
+      "gate_cancel_replace_race": begin
+        szp_test_gate_cancel_replace_race test = new(env);
+        return test;
+      end
+      "random_kill_mix": begin
+        szp_test_random_kill_mix test = new(env);
+        return test;
+      end
       "rate_limits": begin
         szp_test_rate_limits test = new(env);
         return test;
@@ -172,6 +180,10 @@ class szp_test_catalog;
       end
       "counters_readback": begin
         szp_test_counters_readback test = new(env);
+        return test;
+      end
+      "counters_clear_race": begin
+        szp_test_counters_clear_race test = new(env);
         return test;
       end
       default: return null;
