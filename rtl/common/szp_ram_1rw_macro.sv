@@ -49,14 +49,15 @@ module szp_ram_1rw_macro #(
   localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
+  localparam int unsigned TREE_LEVELS = $clog2(BANKS);
 
   logic [BANK_W+ROW_W-1:0] wide_addr;
   logic [       ROW_W-1:0] row;
   logic [      BANK_W-1:0] bank;
-  logic [      BANK_W-1:0] data_bank;
   logic [    PADDED_W-1:0] padded_wdata;
-  logic [    PADDED_W-1:0] bank_rdata     [BANKS];
-  logic [    PADDED_W-1:0] selected_rdata;
+  logic [       BANKS-1:0] read_select_next;
+  logic [       BANKS-1:0] read_staged      [COLUMNS];
+  logic [    PADDED_W-1:0] masked_rdata     [  BANKS];
 
   // Split address and pad data
   always_comb begin
@@ -69,7 +70,26 @@ module szp_ram_1rw_macro #(
   assign row  = wide_addr[ROW_W-1:0];
   assign bank = wide_addr[BANK_W+ROW_W-1:ROW_W];
 
-  // Tile banks and columns
+  // Decode the read bank
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      read_select_next[b] = en && !we && bank == BANK_W'(b);
+    end
+  end
+
+  // Copy the read select, one copy per column
+  for (genvar c = 0; c < COLUMNS; c++) begin : g_read_select
+    szp_ram_copy #(
+        .WIDTH(BANKS)
+    ) u_copy (
+        .clk(clk),
+        .d  (read_select_next),
+        .q  (read_staged[c])
+    );
+  end
+
+  // Tile banks and columns. The write is not staged, because a delayed write
+  // would take the one port from the next cycle's read.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic select;
     assign select = en && (bank == BANK_W'(b));
@@ -78,7 +98,8 @@ module szp_ram_1rw_macro #(
       logic [MACRO_WIDTH-1:0] column_wdata;
       logic [MACRO_WIDTH-1:0] column_rdata;
       assign column_wdata = padded_wdata[c*MACRO_WIDTH+:MACRO_WIDTH];
-      assign bank_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH] = column_rdata;
+      assign masked_rdata[b][c*MACRO_WIDTH+:MACRO_WIDTH] =
+          column_rdata & {MACRO_WIDTH{read_staged[c][b]}};
 
       if (MACRO == 0) begin : g_2048x39
         fakeram7_2048x39 u_ram (
@@ -120,19 +141,31 @@ module szp_ram_1rw_macro #(
     end
   end
 
-  // Select bank output
-  always_ff @(posedge clk) begin
-    if (en && !we) begin
-      data_bank <= bank;
+  // OR the masked banks in a balanced tree, pairing neighbours at each level
+  for (genvar l = 0; l <= TREE_LEVELS; l++) begin : g_level
+    localparam int unsigned COUNT = (BANKS + (1 << l) - 1) >> l;
+    localparam int unsigned BELOW = ((BANKS << 1) + (1 << l) - 1) >> l;
+
+    logic [PADDED_W-1:0] nodes[COUNT];
+
+    for (genvar n = 0; n < COUNT; n++) begin : g_node
+      if (l == 0) begin : g_leaf
+        assign nodes[n] = masked_rdata[n];
+      end else if (2 * n + 1 < BELOW) begin : g_pair
+        assign nodes[n] = g_level[l-1].nodes[2*n] | g_level[l-1].nodes[2*n+1];
+      end else begin : g_single
+        assign nodes[n] = g_level[l-1].nodes[2*n];
+      end
     end
   end
 
-  assign selected_rdata = bank_rdata[data_bank];
-  assign rdata = selected_rdata[WIDTH-1:0];
+  assign rdata = g_level[TREE_LEVELS].nodes[0][WIDTH-1:0];
 
   if (PADDED_W > WIDTH) begin : g_pad
-    logic [PADDED_W-WIDTH-1:0] unused_pad;
-    assign unused_pad = selected_rdata[PADDED_W-1:WIDTH];
+    logic [PADDED_W-WIDTH-1:0] unused_pad[BANKS];
+    for (genvar b = 0; b < BANKS; b++) begin : g_unused
+      assign unused_pad[b] = masked_rdata[b][PADDED_W-1:WIDTH];
+    end
   end
 
 endmodule

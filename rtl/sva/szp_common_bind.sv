@@ -8,7 +8,8 @@ bind szp_ram_1rw szp_ram_1rw_checker #(
     .en   (en),
     .we   (we),
     .addr (addr),
-    .wdata(wdata)
+    .wdata(wdata),
+    .rdata(rdata)
 );
 
 bind szp_ram_1r1w szp_ram_1r1w_checker #(
@@ -18,6 +19,7 @@ bind szp_ram_1r1w szp_ram_1r1w_checker #(
     .clk    (clk),
     .rd_en  (rd_en),
     .rd_addr(rd_addr),
+    .rd_data(rd_data),
     .wr_en  (wr_en),
     .wr_addr(wr_addr),
     .wr_data(wr_data)
@@ -30,8 +32,10 @@ bind szp_ram_2r1w szp_ram_2r1w_checker #(
     .clk      (clk),
     .rd_en_a  (rd_en_a),
     .rd_addr_a(rd_addr_a),
+    .rd_data_a(rd_data_a),
     .rd_en_b  (rd_en_b),
     .rd_addr_b(rd_addr_b),
+    .rd_data_b(rd_data_b),
     .wr_en    (wr_en),
     .wr_addr  (wr_addr),
     .wr_data  (wr_data)

@@ -8,6 +8,7 @@ module szp_ram_1r1w_checker #(
     input logic              clk,
     input logic              rd_en,
     input logic [ADDR_W-1:0] rd_addr,
+    input logic [ WIDTH-1:0] rd_data,
     input logic              wr_en,
     input logic [ADDR_W-1:0] wr_addr,
     input logic [ WIDTH-1:0] wr_data
@@ -30,5 +31,15 @@ module szp_ram_1r1w_checker #(
 
   assert property (@(posedge clk) armed && wr_en |-> !$isunknown(wr_data))
   else $error("szp_ram_1r1w: write data has unknown bits");
+
+  // Check a read in the cycle after a write of its row
+  assert property (@(posedge clk) armed && $past(
+      wr_en
+  ) && rd_en && rd_addr == $past(
+      wr_addr
+  ) |=> rd_data == $past(
+      wr_data, 2
+  ))
+  else $error("szp_ram_1r1w: read after a write of row %0d missed the new data", $past(rd_addr));
 
 endmodule

@@ -9,7 +9,8 @@ module szp_ram_1rw_checker #(
     input logic              en,
     input logic              we,
     input logic [ADDR_W-1:0] addr,
-    input logic [ WIDTH-1:0] wdata
+    input logic [ WIDTH-1:0] wdata,
+    input logic [ WIDTH-1:0] rdata
 );
 
   // Skip the first edge, where the driving registers still hold power-up values
@@ -29,5 +30,15 @@ module szp_ram_1rw_checker #(
   // Check write data
   assert property (@(posedge clk) armed && en && we |-> !$isunknown(wdata))
   else $error("szp_ram_1rw: write data has unknown bits");
+
+  // Check a read in the cycle after a write of its row
+  assert property (@(posedge clk) armed && $past(
+      en && we
+  ) && en && !we && addr == $past(
+      addr
+  ) |=> rdata == $past(
+      wdata, 2
+  ))
+  else $error("szp_ram_1rw: read after a write of row %0d missed the new data", $past(addr));
 
 endmodule

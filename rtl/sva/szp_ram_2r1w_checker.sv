@@ -8,8 +8,10 @@ module szp_ram_2r1w_checker #(
     input logic              clk,
     input logic              rd_en_a,
     input logic [ADDR_W-1:0] rd_addr_a,
+    input logic [ WIDTH-1:0] rd_data_a,
     input logic              rd_en_b,
     input logic [ADDR_W-1:0] rd_addr_b,
+    input logic [ WIDTH-1:0] rd_data_b,
     input logic              wr_en,
     input logic [ADDR_W-1:0] wr_addr,
     input logic [ WIDTH-1:0] wr_data
@@ -46,5 +48,26 @@ module szp_ram_2r1w_checker #(
 
   assert property (@(posedge clk) armed && wr_en |-> !$isunknown(wr_data))
   else $error("szp_ram_2r1w: write data has unknown bits");
+
+  // Check reads in the cycle after a write of their row
+  assert property (@(posedge clk) armed && $past(
+      wr_en
+  ) && rd_en_a && rd_addr_a == $past(
+      wr_addr
+  ) |=> rd_data_a == $past(
+      wr_data, 2
+  ))
+  else
+    $error("szp_ram_2r1w: read a after a write of row %0d missed the new data", $past(rd_addr_a));
+
+  assert property (@(posedge clk) armed && $past(
+      wr_en
+  ) && rd_en_b && rd_addr_b == $past(
+      wr_addr
+  ) |=> rd_data_b == $past(
+      wr_data, 2
+  ))
+  else
+    $error("szp_ram_2r1w: read b after a write of row %0d missed the new data", $past(rd_addr_b));
 
 endmodule

@@ -20,6 +20,17 @@ module szp_ram_bench #(
   localparam string NAME = (KIND == 0) ? "1rw" : (KIND == 1) ? "1r1w" : "2r1w";
   localparam int unsigned WINDOW = 8;
 
+  // Rows per tile for the pair phase, and the relations it counts
+  localparam int unsigned TILE_DEPTH = (MACRO_DEPTH != 0) ? MACRO_DEPTH : 32;
+  localparam int unsigned TILES = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int unsigned PAIR_CYCLES = 8;
+  localparam int unsigned MIN_PAIRS = 100;
+  localparam int unsigned SAME_ADDRESS = 0;
+  localparam int unsigned SAME_TILE = 1;
+  localparam int unsigned OTHER_TILE = 2;
+  localparam int unsigned RELATIONS = 3;
+  localparam string RELATION_NAME[RELATIONS] = '{"same address", "same tile", "other tile"};
+
   logic              write_enable;
   logic [ADDR_W-1:0] write_addr;
   logic [ WIDTH-1:0] write_data;
@@ -145,6 +156,42 @@ module szp_ram_bench #(
   int unsigned collisions_checked;
   int unsigned hot_addr;
 
+  // Address pair of the pair phase
+  logic [ADDR_W-1:0] pair_addr[2];
+
+  // Back-to-back counts by relation to the last cycle's write
+  int unsigned reads_after_write[RELATIONS];
+  int unsigned writes_after_write[RELATIONS];
+  bit last_write_enable;
+  logic [ADDR_W-1:0] last_write_addr;
+
+  function automatic int unsigned relation(input int unsigned first, input int unsigned second);
+    if (first == second) return SAME_ADDRESS;
+    if (first / TILE_DEPTH == second / TILE_DEPTH) return SAME_TILE;
+    return OTHER_TILE;
+  endfunction
+
+  // Pick a base row and a partner with the given relation
+  task automatic pick_pair(input int unsigned wanted);
+    int unsigned base;
+    int unsigned tile;
+    int unsigned partner;
+    base = $urandom_range(DEPTH - 1);
+    tile = base / TILE_DEPTH;
+    partner = base;
+    if (wanted == SAME_TILE && DEPTH > 1) begin
+      do begin
+        partner = tile * TILE_DEPTH + $urandom_range(TILE_DEPTH - 1);
+      end while (partner == base || partner >= DEPTH);
+    end else if (wanted == OTHER_TILE && TILES > 1) begin
+      do begin
+        partner = $urandom_range(DEPTH - 1);
+      end while (partner / TILE_DEPTH == tile);
+    end
+    pair_addr[0] = ADDR_W'(base);
+    pair_addr[1] = ADDR_W'(partner);
+  endtask
+
   function automatic logic [ADDR_W-1:0] pick_addr();
     if ($urandom_range(1) == 0) begin
       return ADDR_W'((hot_addr + $urandom_range(WINDOW - 1)) % DEPTH);
@@ -192,15 +239,25 @@ module szp_ram_bench #(
         expect_valid[port] = 1'b0;
       end
 
-      // Pick the next operations
+      // Pick the next operations, in the first half from one address pair at a time
       if (cycle % 64 == 0) hot_addr = $urandom_range(DEPTH - 1);
-      write_enable = $urandom_range(2) != 0;
-      write_addr   = pick_addr();
-      write_data   = random_row();
-      for (int port = 0; port < 2; port++) begin
-        read_enable[port] = port < ports && $urandom_range(2) != 0;
-        read_addr[port]   = pick_addr();
+      if (cycle < CYCLES / 2) begin
+        if (cycle % PAIR_CYCLES == 0) pick_pair((cycle / PAIR_CYCLES) % RELATIONS);
+        write_enable = (KIND == 0) ? $urandom_range(1) != 0 : $urandom_range(3) != 0;
+        write_addr   = pair_addr[$urandom_range(1)];
+        for (int port = 0; port < 2; port++) begin
+          read_enable[port] = port < ports && $urandom_range(3) != 0;
+          read_addr[port]   = pair_addr[$urandom_range(1)];
+        end
+      end else begin
+        write_enable = $urandom_range(2) != 0;
+        write_addr   = pick_addr();
+        for (int port = 0; port < 2; port++) begin
+          read_enable[port] = port < ports && $urandom_range(2) != 0;
+          read_addr[port]   = pick_addr();
+        end
       end
+      write_data = random_row();
       if (KIND == 0 && write_enable) begin
         read_enable[0] = 1'b0;
       end
@@ -213,12 +270,20 @@ module szp_ram_bench #(
           if (write_enable && write_addr == read_addr[port]) begin
             collisions_checked++;
           end
+          if (last_write_enable) begin
+            reads_after_write[relation(read_addr[port], last_write_addr)]++;
+          end
         end
+      end
+      if (write_enable && last_write_enable) begin
+        writes_after_write[relation(write_addr, last_write_addr)]++;
       end
       if (write_enable) begin
         model[write_addr]   = write_data;
         written[write_addr] = 1'b1;
       end
+      last_write_enable = write_enable;
+      last_write_addr   = write_addr;
     end
 
     @(negedge clk);
@@ -230,6 +295,24 @@ module szp_ram_bench #(
     end
     $display("%s %0dx%0d: %0d reads checked, %0d during a write of the same row", NAME, DEPTH,
              WIDTH, reads_checked, collisions_checked);
+
+    // Check that every back-to-back relation was exercised
+    for (int unsigned kind = 0; kind < RELATIONS; kind++) begin
+      if (kind == OTHER_TILE && TILES == 1) continue;
+      if (reads_after_write[kind] < MIN_PAIRS) begin
+        fail($sformatf(
+             "only %0d reads of the %s after a write", reads_after_write[kind], RELATION_NAME[kind]
+             ));
+      end
+      if (writes_after_write[kind] < MIN_PAIRS) begin
+        fail(
+            $sformatf(
+            "only %0d writes of the %s after a write", writes_after_write[kind], RELATION_NAME[kind]
+            ));
+      end
+      $display("%s %0dx%0d: %s after a write: %0d reads, %0d writes", NAME, DEPTH, WIDTH,
+               RELATION_NAME[kind], reads_after_write[kind], writes_after_write[kind]);
+    end
     done = 1'b1;
   end
 

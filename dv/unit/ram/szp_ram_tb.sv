@@ -2,13 +2,116 @@
 
 module szp_ram_tb;
 
-  // Shapes, with the macro that the selection rule gives in the macro view
-  localparam int unsigned SHAPES = 11;
-  localparam int unsigned KIND[SHAPES] = '{0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2};
-  localparam int unsigned DEPTH[SHAPES] = '{4096, 200, 100, 256, 128, 300, 64, 32, 64, 1000, 16};
-  localparam int unsigned WIDTH[SHAPES] = '{45, 300, 200, 500, 32, 70, 100, 200, 32, 50, 200};
-  localparam int unsigned MACRO_DEPTH[SHAPES] = '{2048, 256, 128, 256, 0, 128, 64, 32, 0, 128, 0};
-  localparam int unsigned MACRO_WIDTH[SHAPES] = '{39, 32, 64, 256, 0, 64, 64, 46, 0, 64, 0};
+  // Shapes, with the macro that the selection rule gives in the macro view. Shapes 11
+  // to 16 are the largest tables of each wrapper in the small and the large build, and
+  // the last is wide enough for one bank per write address copy. The macro view
+  // narrows the two large-build tables of 1r1w and 2r1w to one column and keeps their
+  // depth, because thousands of tile models take Verilator too long.
+  localparam int unsigned SHAPES = 18;
+  localparam int unsigned KIND[SHAPES] = '{0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 0, 0, 1, 1, 2, 2, 1};
+  localparam int unsigned DEPTH[SHAPES] = '{
+      4096,
+      200,
+      100,
+      256,
+      128,
+      300,
+      64,
+      32,
+      64,
+      1000,
+      16,
+      4096,
+      32768,
+      4096,
+      32768,
+      8192,
+      65536,
+      64
+  };
+`ifdef SZP_SYNTH_MACROS
+  localparam int unsigned WIDTH[SHAPES] = '{
+      45,
+      300,
+      200,
+      500,
+      32,
+      70,
+      100,
+      200,
+      32,
+      50,
+      200,
+      576,
+      576,
+      129,
+      64,
+      449,
+      64,
+      1100
+  };
+`else
+  localparam int unsigned WIDTH[SHAPES] = '{
+      45,
+      300,
+      200,
+      500,
+      32,
+      70,
+      100,
+      200,
+      32,
+      50,
+      200,
+      576,
+      576,
+      129,
+      129,
+      449,
+      449,
+      1100
+  };
+`endif
+  localparam int unsigned MACRO_DEPTH[SHAPES] = '{
+      2048,
+      256,
+      128,
+      256,
+      0,
+      128,
+      64,
+      32,
+      0,
+      128,
+      0,
+      2048,
+      2048,
+      128,
+      128,
+      128,
+      128,
+      64
+  };
+  localparam int unsigned MACRO_WIDTH[SHAPES] = '{
+      39,
+      32,
+      64,
+      256,
+      0,
+      64,
+      64,
+      46,
+      0,
+      64,
+      0,
+      39,
+      39,
+      64,
+      64,
+      64,
+      64,
+      64
+  };
 
   logic clk = 1'b0;
   bit done[SHAPES];
