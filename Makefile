@@ -42,9 +42,9 @@ test:
 test-long:
 	$(PYTHON) scripts/run_tests.py --list dv/tests_long.list --build-dir $(BUILD)/tests-long --jobs $(JOBS)
 
-# Synthesize and time every build on ASAP7 with the RAM macro view. Needs
-# FLOW_HOME and takes more than an hour per build, most of it in ABC.
-# SYNTH_FLAGS=--quick maps with a single-pass ABC script instead.
+# Synthesize and time every build on ASAP7 with the RAM macro view, keeping
+# one module per top-level unit. Needs FLOW_HOME. SYNTH_FLAGS=--speed-script
+# maps with the flow's ABC script instead of the single pass.
 SYNTH_THREADS ?= 2
 SYNTH_FLAGS ?=
 
@@ -52,6 +52,13 @@ synth: $(addprefix synth-,$(BUILDS))
 
 synth-%:
 	$(PYTHON) scripts/synth.py --build $* --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) --out $(BUILD)/synth/$*
+
+# Synthesize and time one unit with the build's parameters, for example
+# make synth-unit-small UNIT=szp_exposure
+synth-unit-%:
+	$(if $(UNIT),,$(error UNIT is not set, for example UNIT=szp_exposure))
+	$(PYTHON) scripts/synth.py --build $* --unit $(UNIT) --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) \
+	  --out $(BUILD)/synth/$*-$(UNIT)
 
 model:
 	scripts/run_model.sh $(BUILD)/model
