@@ -113,6 +113,15 @@ generation differs from the order half's reads as empty. Both lanes read both
 halves early, follow every write at L until they use the copy, and take the
 rows of records still ahead of them from the other lane's pipeline.
 
+The records of both lanes are declared in ``szp_order_lane_pkg``. Within
+``szp_order_table``, ``szp_order_store`` holds the two halves and clears them
+after reset, ``szp_order_reserve`` forms the reservation change at stage 7,
+``szp_order_verdict`` the verdicts at stage 8 and ``szp_order_commit`` the
+writes and the matched order at L. Within ``szp_exec``, ``szp_exec_view``
+builds the view of the order at stage 3, ``szp_exec_release`` forms the
+products, releases and outcome variants of stages 5 to 7, and
+``szp_exec_apply`` applies the report at L.
+
 Requests ahead of a report
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -154,11 +163,17 @@ and the row that the lane publishes to later records is the settled one. A
 record that reads it before then (a gate cancel close behind, or in the small
 build a report six slots behind) computes its own outcome for both values.
 
-When a gate cancel and a client replace of one order are both within three
-slots ahead of a report, the lane follows the replace. The report's own ledger
-change and its write at L stay exact, and only the closure that it forwards to
-the next two slots can be wrong, in the case that the replace is rejected, the
-gate cancel accepted and the fill takes the leaves to zero.
+A gate cancel can sit beside a client replace or cancel of the same order, so
+more than one request can be in the window. At most one of them is a client
+record, because a session's framer completes order records at least 6 cycles
+apart. The lane keeps one open bit per distance for every replace or cancel in
+the window. Any accepted request keeps a filled order open, so the second
+closure is the same for all of them, and the lane settles the closure to it as
+soon as one of the open requests is accepted. Only the bit of the replace also
+selects the second release and reservation. A record of the order table that
+reads a report one or two slots ahead takes the second closure for
+combination *c* when an open request of that report is one slot (bit 0 of *c*)
+or two slots (bit 1) ahead of the record itself.
 
 Gate cancels
 ~~~~~~~~~~~~
@@ -184,14 +199,75 @@ half keeps the sign of each price term for this purpose.
 Timing
 ~~~~~~
 
+No adder in the order unit carries across 96 bits. A notional is formed from
+eight 16x16 partial products, which a four-level carry-save tree reduces to two
+vectors, and a sliced adder adds those. Each 32-bit slice is added with a carry
+in of zero and of one, and the slice carries select the results. A release, a
+reservation less a product, goes through the same tree with the inverted
+reservation as a ninth addend, because a - p equals ~(~a + p). Notionals are
+compared slice by slice. The order table forms the product of the new price and
+the cumulative fill at stage 6, so its stage 7 holds only the subtracts.
+
 The second release for a request one or two slots ahead starts from that
 request's reservation, which the order table produces at S+7 of the request.
 The execution lane therefore selects it and subtracts in the same stage, a
-96-bit subtract after a 3-to-1 multiplexer. It has not been synthesized and is
-a timing risk at the slow corner, like the lane's other 96-bit subtracts. The
-exposure unit's extra work is a 2-to-1 multiplexer in front of each release
-term of its stage-8 sums, which are now formed for four combinations instead
-of one.
+sliced 96-bit subtract after a 3-to-1 multiplexer. None of these paths has been
+timed in synthesis on its own yet. The exposure unit's extra work is a 2-to-1
+multiplexer in front of each release term of its stage-8 sums, which are now
+formed for four combinations instead of one.
+
+Exposure
+--------
+
+``szp_exposure`` keeps the account ledger and the positions ledger, each in an
+order half and an execution half with one writer at L. Both lanes read their
+rows at S+5, follow the writes of the slots ahead as they pass L, and form
+their sums at S+8 for the four outcomes of the two slots ahead.
+
+Every sum at S+8 is kept in carry-save form. A term enters a queue of 3:2
+compressors as its bits, inverted when it is subtracted, and the +1 of the
+subtraction takes the free low bit of one compressor's carry. Sixteen terms
+need six compressor levels. What follows depends on how the sum is used:
+
+* A limit check (open, net, gross, position and the risk-reducing reach) adds
+  its two vectors in 13-bit chunks (11-bit for quantities) and registers each
+  chunk's carry-out and whether the chunk is all zeros or all ones. At S+9 the
+  chunk carries are combined into the sign and the zero test of the whole sum,
+  ahead of the reason ranking.
+* A value that is written to a ledger (reserved and released notional and
+  quantities, net, gross and position) is registered as its two vectors and
+  resolved by one add at S+9, so that L only selects.
+
+The net notional of the execution lane's entry follows the same pattern two
+stages earlier: its candidates are compressed at S+6, resolved at S+7 and
+selected at S+8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Longest chain
+   * - S+6
+     - RAM data, forwarding select, six-term compressor queue
+   * - S+7
+     - One 104-bit add
+   * - S+8
+     - Selection at L of the slot two ahead, forwarding select, 17-term compressor queue, 13-bit add and zero test
+   * - S+9
+     - Chunk carries, sign and zero test, reason ranking, or one 104-bit add
+   * - L
+     - 4-to-1 multiplexer
+
+The unit has been timed on its own with the small build's parameters
+(``make synth-unit-small UNIT=szp_exposure``, slow corner, before placement,
+after ``repair_design``). The worst slack is 268 ps into the order lane's
+checks, 576 ps into the execution lane's sums, 672 ps into the net notional
+and 267 ps on the verdict. Two groups of paths still fail in that run. The
+ledger RAMs' write ports (-9,099 ps) are driven through the ``init_busy``
+select of the write address and data of 1,188 macros, which is a fanout
+problem. ``ai_free_index`` (-85 ps) passes the lookup's write index straight
+to ``szp_hash_update_if``, so the input and output budgets both fall on it. No
+placement has been run.
 
 Lookup tables
 -------------
@@ -204,6 +280,11 @@ S, and at S+2 it compares the eight slots, the stash and the inserts still in
 flight. An insert that finds both buckets full goes to the stash. A chain then
 moves stash entries back into the ways in cycles without a lookup, with up to
 16 swaps per attempt.
+
+In every table ``szp_cuckoo_core`` holds the slot RAMs, the stash and the
+chain, and ``szp_cuckoo_writes`` arbitrates the writes of the slot RAMs and
+keeps the parked removals. The COID table's location table, its invalidation
+queue and the held chain update are in ``szp_lookup_coid_location``.
 
 .. list-table::
    :header-rows: 1
@@ -235,8 +316,14 @@ three nonlinear rounds. A round is x XOR (NOT rot(x, a) AND rot(x, b))
 followed by a left and a right xorshift. The rounds must be nonlinear because
 a linear hash maps a range of accounts times a few instrument IDs onto a
 fraction of the rows, and the positions table then refuses orders far below
-its capacity. The constants are in ``szp_lookup_pkg``. The hash lies between
-the slot register and the RAM address at S and has not been timed.
+its capacity. The constants are in ``szp_lookup_pkg``.
+
+The hash lies between the slot register and the RAM address at S. Timed on its
+own from a register to a register, the hash of one way takes 937 ps at the slow
+corner before placement (Yosys with the single-pass ABC mapping and OpenSTA,
+without wire load). That leaves about 1.6 ns for the key and row multiplexers,
+the fanout to the macro address pins and their 50 ps setup, so the hash stays
+at S. The path through the whole unit has not been timed.
 
 A set of keys chosen against the hash can still fill both buckets of a key and
 the stash, and an order that needs a new entry is then refused for capacity
@@ -266,11 +353,38 @@ early. The measured figures below use the key shapes of the tests.
      - 4,096 accounts times 16 consecutive instrument IDs
      - 65,472 orders and 64 fills, no early capacity verdict
 
-The COID chain must not move in the cycle before an insert lands, because the
-move and the insert would both write the location table. With four sessions
-at full rate that leaves the chain almost no cycle, so the COID table relies
-on where inserts land and refuses new orders with ``CAPACITY_COID`` from 41,824
-open orders in the large build (``table_capacity``). This is a known issue.
+A new COID takes a free position in whichever of its two buckets has more
+free positions, so both buckets of a key are rarely full and few keys reach
+the stash. A tie between the buckets, and the first position tried inside the
+bucket, follow the counter described under COID deletes.
+
+A chain move writes the entry's new position into the location table. When an
+insert lands in the same cycle, the insert takes the write port and the move's
+update waits in a one-entry register. The register is written in the next
+cycle without an insert and is forwarded to every reader of the table until
+then. A session completes at most one record in six cycles, so four sessions
+leave a cycle without an insert at least every fifth cycle, and an update
+waits at most four cycles. The chain does not decide its next step while an
+update waits, and it can therefore move in any cycle with a free lookup slot.
+The checker flags an update held for a fifth cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Traffic
+     - Result
+   * - ``lookup_full_rate_large``
+     - large, unit
+     - 65,536 new orders on four sessions at full rate, consecutive COIDs per
+       session, no deletes
+     - 65,536 COIDs inserted in 98,329 cycles, no ``CAPACITY_COID`` verdict,
+       stash unused
+   * - ``table_capacity``
+     - large
+     - 65,536 new orders on four sessions at full rate, 65,472 pairs
+     - 65,536 live orders after 98,369 cycles, no ``CAPACITY_COID`` reject
 
 COID deletes
 ~~~~~~~~~~~~
@@ -306,12 +420,12 @@ A removal is one write of the slot RAM that holds the entry. When an insert or
 a chain move writes the same RAM in that cycle, the removal is parked in a
 queue of four entries, and lookups treat its slot as empty until it is
 written. Every RAM that has no other write in a cycle clears one parked
-removal. The COID table starts its search for a free position at a counter
-that advances with every new placement, so inserts, and the deletes that
-follow them, are spread over the eight slot RAMs. If every insert took the
-first free position, a lightly loaded table would hold almost every COID in
-way 0, position 0, and that RAM would need about eight writes in six cycles
-at the full rate of four sessions.
+removal. A counter that advances with every new placement breaks ties between
+the two buckets of a new COID and sets the first position tried inside the
+chosen bucket, so inserts, and the deletes that follow them, are spread over
+the eight slot RAMs. If every insert took the first free position, a lightly
+loaded table would hold almost every COID in way 0, position 0, and that RAM
+would need about eight writes in six cycles at the full rate of four sessions.
 
 The queue depth has been measured, not proven. The checker flags a fifth
 parked removal as an overflow.
@@ -334,6 +448,83 @@ parked removal as an overflow.
 
 Cancels, gate cancels with their zero COID included, look up their COID and
 pair but change no table.
+
+Limit tables and epochs
+-----------------------
+
+``szp_config_regs`` decodes the AXI4-Lite registers. The writes that reach the
+limit tables (the epoch, ``COMMIT`` and the staging window) go on to
+``szp_config``, which holds the epoch counters, the staging engine and the
+four limit tables.
+
+Each table keeps the two versions of an entry in two ``szp_ram_1rw``, with the
+64-bit tag beside the data. A pipeline read addresses both versions, and in
+the next cycle the table compares each tag with the reader's epoch and the two
+tags with each other, each compare as two 32-bit halves side by side. The
+version that applies is registered as ``rd_data``, two cycles after the read
+(S+2 for the account limits). Each version has its own select,
+formed from the compares without waiting for the other, and the two selects
+drive an AND-OR multiplexer.
+
+The staging engine reads both versions of its row in a cycle with no pipeline
+read, registers them, and compares the registered tags with the committed
+epoch in the next cycle. A write then goes into the version that the committed
+epoch does not use, tagged with the committed epoch plus one.
+
+The global entry has two readers. The static checks and the rate buckets both
+read it at S with the record's epoch, and ``szp_config`` merges the two reads
+into one. Because the merged read carries one epoch, the checker asserts that
+a static read always comes with a rate read and that both carry the same
+epoch.
+
+Static checks
+-------------
+
+``szp_static`` judges new orders and replaces with the instrument limits of
+the record's epoch, read at S+3 and arriving at S+5, the reference price
+read in the same cycle and the global ``max_reference_age``. Each product is
+formed from 16 by 16 partial products in one stage and reduced by carry-save
+adders and 32-bit adds in the stages after it. At S+9 the lowest failing
+reason is registered for all four outcomes alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Notional
+     - Collar
+     - Tick
+   * - S+1, S+2
+     - \|price\|, one 32-bit word a stage
+     -
+     -
+   * - S+3
+     - Eight partial products of \|price\| and the quantity
+     -
+     -
+   * - S+4
+     - Two carry-save levels and the low word
+     - Low words of price - r, r - price and -r
+     -
+   * - S+5
+     - Middle word
+     - High words and \|r\|
+     - Shift by ``tick_shift`` and test of the bits shifted out
+   * - S+6
+     - High word
+     - Partial products of \|price - r\| times 10,000 and \|r\| times ``collar_bps``
+     - Partial products of the shifted price times ``tick_inverse``, low 64 bits
+   * - S+7
+     - Word compares with ``max_notional``
+     - Carry-save reduction and the low word of the margin
+     - Carry-save reduction and the low half of the bound compare
+   * - S+8
+     - Words combined
+     - Sign of the margin by carry select
+     - High half of the bound compare
+
+The age of the reference price takes its low word at S+4 and its high word
+and compare at S+5.
 
 Rate buckets
 ------------
@@ -401,12 +592,94 @@ exact, so a refresh never changes what a later record sees.
 Timing
 ~~~~~~
 
-The recurrence through the slot just ahead sits in S+9. After a two-way
-select of the starting row, three sums run side by side: the level plus the
-refill, the same less one token, and the same less the full level. Their
-signs decide the cap and the check, and a final select picks the new level,
-so the stage holds one add depth with its muxes. It has not been synthesized
-and remains a timing risk at the slow corner.
+The recurrence through the slot just ahead sits in S+9. Everything about the
+next step except the starting level is fixed at S+8: whether the setting
+changed, the refill, and the two thresholds that the level is compared with.
+The bucket is capped when the level exceeds the full level less the refill,
+and it passes when the level is at least one token less the refill. At S+9
+the level therefore meets two compares and two 32-bit adds side by side. This
+is done for each row that the record can start from (the held row and both
+rows of the slot just ahead), and the row is chosen after the arithmetic. The
+match of the held row with the write-back register is also taken one stage
+early, from the stage registers.
+
+Timing of the limit units
+-------------------------
+
+The configuration, static and rate units were synthesized one at a time with
+the small build's parameters (``make synth-unit-small UNIT=<module>``), with
+single-pass mapping and the RAM macro view, and timed at the slow corner
+before placement with a quarter of the period taken outside the unit on every
+port. The table gives the slack of the paths named in this document, as
+mapped and without buffering, before and after the changes described above.
+The static unit was not changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - ``szp_rate``, S+9 step into the candidate rows (``post_q``)
+     - 740 ps
+     - 1,113 ps
+   * - ``szp_rate``, S+9 check to the verdict output
+     - 121 ps
+     - 608 ps
+   * - ``szp_rate``, session buckets at S+8 and L
+     - 933 ps
+     - 936 ps
+   * - ``szp_config``, version select into the instrument table's ``rd_data``
+     - 1,389 ps
+     - 1,580 ps
+   * - ``szp_config``, version select into the account table's ``rd_data``
+     - 1,609 ps
+     - 1,668 ps
+   * - ``szp_static``, reference age at S+4
+     - 970 ps
+     -
+   * - ``szp_static``, notional partial products at S+3
+     - 1,068 ps
+     -
+   * - ``szp_static``, tick partial products at S+6
+     - 1,080 ps
+     -
+   * - ``szp_static``, collar partial products at S+6
+     - 1,107 ps
+     -
+
+The worst slack of each whole unit is given below, as mapped and after
+OpenROAD's ``repair_design`` has buffered fanout. In ``szp_config`` and
+``szp_static`` the worst paths end at the address and write pins of the RAM
+macro tiles, which are driven without buffers before placement, or cross the
+unit from an input port to an output port. In ``szp_config`` after buffering
+the worst path starts at the AXI4-Lite address, because a commit written in a
+cycle cancels the staging write of that cycle. The large build has not been
+timed per unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before, as mapped
+     - After, as mapped
+     - Before, buffered
+     - After, buffered
+   * - ``szp_rate``
+     - 121 ps
+     - 608 ps
+     - 121 ps
+     - 608 ps
+   * - ``szp_config``
+     - -213 ps
+     - -213 ps
+     - 665 ps
+     - 553 ps
+   * - ``szp_static``
+     - -902 ps
+     -
+     - -733 ps
+     -
 
 Audit and counters
 ------------------
@@ -524,3 +797,61 @@ Every RAM sits behind one of three wrappers: ``szp_ram_1rw``,
 no write mask, and a read of the row being written returns the old data. The
 behavioural models are used in simulation. For synthesis, arrays over 4,096
 bits are tiled from the ASAP7 fakeram and fakeregfile macros.
+
+Macro view
+~~~~~~~~~~
+
+In synthesis, ``szp_ram_1r1w`` tiles its array from fakeregfile macros in banks
+of rows and columns of bits, and ``szp_ram_2r1w`` holds two such arrays, one
+per read port, which are written alike. The largest array has 4,096 tiles (the
+order table's order half in the large build), so the wrapper registers every
+write at its port and applies it to the tiles in the next cycle. The staged
+enable, bank and row are held in one register copy for each group of at most
+32 tiles, and the staged data in one copy for each group of 32 banks, so no
+register drives more than 32 macro pins. The write enable of a bank is decoded
+from the bank field of its own copy. The copies are instances of
+``szp_ram_copy``, which is marked ``keep_hierarchy`` because Yosys would
+otherwise merge identical registers back into one.
+
+A read in the cycle after a write of the same address would find the old row
+in the tile, so the wrapper compares the read address with the staged write and
+returns the staged row instead. The behaviour at the port is unchanged: the
+read latency is one cycle, a read in the cycle of a write to the same row
+returns the old data, and a read in any later cycle returns the new data.
+
+The read address goes to the tiles in the cycle it is presented, because
+registering it would add a cycle of read latency. Its fanout is therefore the
+reader's, and placement must buffer it. The read bank is registered as a
+one-hot select, with one copy for each column of tiles. The read data is an
+AND-OR of the tile outputs with that select, with the OR built as a balanced
+tree over the banks, followed by the choice of the forwarded row.
+
+``szp_ram_1rw`` tiles its array from fakeram macros, which have one port. Its
+write is not staged, because a write delayed by a cycle would take the port
+from the next cycle's read. Its read select and read multiplexer are built as
+in ``szp_ram_1r1w``. The only ``szp_ram_1rw`` of more than 64 tiles is the
+instrument limit table of the large build, with 240 tiles per version.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - Macros
+     - Write
+     - Read
+   * - ``szp_ram_1r1w``
+     - fakeregfile, one array
+     - Registered, applied one cycle later and forwarded to a read of its address
+     - Address to the tiles directly, registered one-hot bank select
+   * - ``szp_ram_2r1w``
+     - fakeregfile, one array per read port
+     - As ``szp_ram_1r1w``, in both arrays
+     - As ``szp_ram_1r1w``, one array per port
+   * - ``szp_ram_1rw``
+     - fakeram
+     - Applied in the cycle it is presented
+     - As ``szp_ram_1r1w``
+
+The staged registers have no reset, like the rest of the wrapper. A write
+enable left over from power-up can write one undefined row at the first clock
+edge, which is harmless because no table assumes RAM contents after reset.
