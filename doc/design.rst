@@ -773,6 +773,14 @@ loads the last beat of the record ahead, and the gate cancel then takes the
 slot of that record in the launch queue. Gate cancels can therefore follow
 each other every 6 cycles.
 
+A session is reported as waiting, which sets its ``KILL_STATUS`` bit and holds
+its ``s_ord``, while its match buffer holds an entry, while one of its gate
+cancels holds a credit, and from its first match until the sweep ends. The
+last condition is needed when another session's matches hold a block. The
+session's buffer can then run empty between two of its blocks, and if the
+hold lapsed there, back-to-back client orders would leave no window on
+``m_ord`` for the gate cancels still to be found.
+
 .. list-table::
    :header-rows: 1
 

@@ -80,6 +80,7 @@ module szp_kill
   logic [NUM_SESSIONS-1:0][              GEN_W-1:0] match_generation;
   logic [NUM_SESSIONS-1:0][          ACCOUNT_W-1:0] match_account;
   logic [NUM_SESSIONS-1:0][           CREDIT_W-1:0] in_flight;
+  logic [NUM_SESSIONS-1:0]                          found;
 
   assign init_busy = verdict_init_busy || summary_init_busy;
 
@@ -220,6 +221,7 @@ module szp_kill
       .sweep_order         (sweep_order),
       .sweep_exec          (sweep_exec),
       .match_pop           (gate_cancel.take),
+      .match_found         (found),
       .match_valid         (match_valid),
       .match_handle        (match_handle),
       .match_generation    (match_generation),
@@ -247,7 +249,7 @@ module szp_kill
     assign gate_cancel.offer_handle[s] = match_handle[s];
     assign gate_cancel.offer_generation[s] = match_generation[s];
     assign gate_cancel.offer_account[s] = ACCOUNT_FIELD_W'(match_account[s]);
-    assign waiting[s] = match_valid[s] || in_flight[s] != '0;
+    assign waiting[s] = match_valid[s] || found[s] || in_flight[s] != '0;
   end
 
   // Report status

@@ -31,6 +31,7 @@ module szp_kill_sweep
     input  logic [       BANKS-1:0][        ROW_HANDLES-1:0] sweep_exec,
     // Match buffers, one per session
     input  logic [NUM_SESSIONS-1:0]                          match_pop,
+    output logic [NUM_SESSIONS-1:0]                          match_found,
     output logic [NUM_SESSIONS-1:0]                          match_valid,
     output logic [NUM_SESSIONS-1:0][           HANDLE_W-1:0] match_handle,
     output logic [NUM_SESSIONS-1:0][              GEN_W-1:0] match_generation,
@@ -108,6 +109,7 @@ module szp_kill_sweep
   logic   [NUM_SESSIONS-1:0][STEP_HANDLES-1:0] remaining;
   logic                                        all_drained;
   logic                                        held_any;
+  logic   [NUM_SESSIONS-1:0]                   found_q;
 
   // Take the target at the start
   always_ff @(posedge clk) begin
@@ -226,5 +228,17 @@ module szp_kill_sweep
   end
 
   assign running = pending || held_any;
+
+  // Keep a session marked from its first match to the end of the sweep. Its buffer can run
+  // empty while another session holds a block, and the hold of its s_ord must not lapse then.
+  always_ff @(posedge clk) begin
+    if (rst || start) begin
+      found_q <= '0;
+    end else begin
+      found_q <= found_q | extract;
+    end
+  end
+
+  assign match_found = running ? found_q : '0;
 
 endmodule

@@ -119,6 +119,7 @@ module tb_szp_kill
   int       expected      [NUM_SESSIONS][$];
   int       cancels;
   int       dropped;
+  int       returned      [NUM_SESSIONS];
   int       done_events;
   int       return_delay;
   int       drop_percent;
@@ -283,6 +284,7 @@ module tb_szp_kill
         end else begin
           gate_cancel.started[in_flight[index].session] = 1'b1;
         end
+        returned[in_flight[index].session]++;
         in_flight.delete(index);
         break;
       end
@@ -447,6 +449,7 @@ module tb_szp_kill
       "kill_unit_reset": run_reset();
       "kill_unit_disconnect": run_disconnect();
       "kill_unit_overlap": run_overlap();
+      "kill_unit_hold": run_hold();
       default: begin
         $display("ERROR unknown test %s", test_name);
         $fatal(1);
@@ -878,6 +881,142 @@ module tb_szp_kill
       $display("ERROR %0d done events for two kills that overlapped", done_events);
       errors++;
     end
+  endtask
+
+  // Check that a session stays held from its first match until its last gate cancel returns
+  task automatic check_hold(bit seen[NUM_SESSIONS], int held_sessions, int owed[NUM_SESSIONS]);
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (!held_sessions[s] && waiting[s]) begin
+        $display("ERROR cycle %0d: session %0d is held but not targeted", cycle, s);
+        errors++;
+      end
+      if (seen[s] && returned[s] < owed[s] && !waiting[s]) begin
+        $display("ERROR cycle %0d: session %0d released with %0d of %0d gate cancels returned",
+                 cycle, s, returned[s], owed[s]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Kill sessions 0 and 1 while session 1's orders in rows 1 and 2 hold the sweep, so that
+  // session 0's buffer empties between its matches in rows 0 and 15. Then kill session 0 again
+  // after a release while the first kill's gate cancels still wait.
+  task automatic run_hold();
+    bit seen[NUM_SESSIONS];
+    int owed[NUM_SESSIONS];
+    int first_count;
+    drop_percent = 0;
+    return_delay = 40;
+
+    // Place orders at both ends of session 0's range and a dense block of session 1
+    for (int index = 0; index < 110; index++) begin
+      automatic int handle;
+      automatic int session;
+      if (index < 4) begin
+        handle  = pick_handle(0, STEP_HANDLES - 1);
+        session = 0;
+      end else if (index < 8) begin
+        handle  = pick_handle(NUM_HANDLES - STEP_HANDLES, NUM_HANDLES - 1);
+        session = 0;
+      end else if (index < 90) begin
+        handle  = pick_handle(STEP_HANDLES, 3 * STEP_HANDLES - 1);
+        session = 1;
+      end else begin
+        handle  = pick_handle(0, NUM_HANDLES - 1);
+        session = 2;
+      end
+      idle_inputs();
+      cycle_body();
+      if (handle >= 0) new_order(session, index % 5, handle);
+      step();
+    end
+    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+      idle_inputs();
+      cycle_body();
+      step();
+    end
+    $display("cycle %0d: %0d live orders", cycle, live.size());
+
+    // Kill sessions 0 and 1
+    expect_target(0, 3, -1);
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      seen[s] = 0;
+      owed[s] = expected[s].size();
+      returned[s] = 0;
+    end
+    idle_inputs();
+    session_killed[1:0] = 2'b11;
+    step();
+    while (busy) begin
+      check_hold(seen, 3, owed);
+      for (int s = 0; s < NUM_SESSIONS; s++) seen[s] |= waiting[s];
+      idle_inputs();
+      cycle_body();
+      take_offers();
+      check_status();
+      step();
+    end
+    $display("cycle %0d: first sweep over, session 0 has %0d of %0d gate cancels back", cycle,
+             returned[0], owed[0]);
+    if (returned[0] >= owed[0]) begin
+      $display("ERROR session 0 has no gate cancel left for the second kill to follow");
+      errors++;
+    end
+
+    // Release session 0 and kill it again while its gate cancels still wait
+    first_count = expected[0].size();
+    idle_inputs();
+    cycle_body();
+    take_offers();
+    check_status();
+    session_killed[0] = 1'b0;
+    step();
+    idle_inputs();
+    cycle_body();
+    take_offers();
+    check_status();
+    expect_target(0, 1, -1);
+    owed[0] += expected[0].size() - first_count;
+    session_killed[0] = 1'b1;
+    step();
+    $display("cycle %0d: second kill of session 0 expects %0d more gate cancels", cycle,
+             expected[0].size() - first_count);
+
+    // Drain both kills with the hold checked every cycle
+    while (busy || waiting != '0 || in_flight.size() != 0) begin
+      check_hold(seen, 3, owed);
+      for (int s = 0; s < NUM_SESSIONS; s++) seen[s] |= waiting[s];
+      idle_inputs();
+      cycle_body();
+      take_offers();
+      check_status();
+      step();
+      if (cycle > 200_000) begin
+        $display("ERROR kill not finished by cycle %0d", cycle);
+        errors++;
+        break;
+      end
+    end
+    idle_inputs();
+    if (done_event) done_events++;
+    step();
+    if (!done || done_events != 1) begin
+      $display("ERROR done %b after %0d done events for two kills that overlapped", done,
+               done_events);
+      errors++;
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (!seen[s]) begin
+        $display("ERROR session %0d was never held", s);
+        errors++;
+      end
+    end
+    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+      idle_inputs();
+      cycle_body();
+      step();
+    end
+    compare_offers("two kills of session 0");
   endtask
 
 endmodule
