@@ -122,15 +122,19 @@ module szp_kill_sweep
   end
 
   // Match the row that arrives
-  always_comb begin
-    for (int i = 0; i < STEP_HANDLES; i++) begin
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar c = 0; c < ROW_HANDLES; c++) begin : g_column
+      localparam int unsigned I = b * ROW_HANDLES + c;
       logic live;
       logic targeted;
-      fresh_entry[i] = entry_t'(sweep_order[i/ROW_HANDLES][(i%ROW_HANDLES)*ENTRY_W+:ENTRY_W]);
-      live = fresh_entry[i].toggle ^ sweep_exec[i/ROW_HANDLES][i%ROW_HANDLES];
-      targeted = global_q || (account_valid_q && fresh_entry[i].account == account_q);
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        fresh[s][i] = live && 32'(fresh_entry[i].session) == s && (targeted || sessions_q[s]);
+
+      assign fresh_entry[I] = entry_t'(sweep_order[b][c*ENTRY_W+:ENTRY_W]);
+      assign live = fresh_entry[I].toggle ^ sweep_exec[b][c];
+      assign targeted = global_q || (account_valid_q && fresh_entry[I].account == account_q);
+
+      for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
+        assign fresh[s][I] = live && fresh_entry[I].session == SESSION_W'(s)
+            && (targeted || sessions_q[s]);
       end
     end
   end

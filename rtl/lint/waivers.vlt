@@ -24,6 +24,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_limit_read_if.sv" -match "*'rd_in
 // Command codes are defined in the interface for both of its sides
 lint_off -rule UNUSEDPARAM -file "*rtl/if/*.sv"
 
+// The simulation-only random fill draws whole 32-bit words, and the bits past
+// the row width are dropped
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/szp_ram_*.sv" -match "*'bits'*"
+
 
 // Outputs the top leaves open: the egress window flag (the gate-cancel queue
 // keeps its own window state), the reference stream's sequence number (it has

@@ -37,14 +37,16 @@ module szp_fakeregfile_model #(
   end
 
   // Randomize contents on request
+  localparam int unsigned WORDS = (WIDTH + 31) / 32;
+
   initial begin
     if ($test$plusargs("szp_ram_random_init")) begin
       for (int row = 0; row < DEPTH; row++) begin
-        logic [31:0] word;
-        for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
-          if (bit_index % 32 == 0) word = $urandom();
-          mem[row][bit_index] = word[bit_index%32];
+        logic [WORDS*32-1:0] bits;
+        for (int word = 0; word < WORDS; word++) begin
+          bits[word*32+:32] = $urandom();
         end
+        mem[row] = WIDTH'(bits);
       end
     end
   end
