@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -93,7 +94,18 @@ def default_seed(name):
     return zlib.crc32(name.encode()) % 1000000 + 1
 
 
-def build_binary(key, root, build_dir, jobs, log_lock):
+def prune(obj, keep):
+    """Delete the generated sources and objects of a finished build, keeping the named files."""
+    for path in obj.iterdir():
+        if path.name in keep:
+            continue
+        if path.is_dir():
+            shutil.rmtree(path)
+        else:
+            path.unlink()
+
+
+def build_binary(key, root, build_dir, jobs, log_lock, keep_objects):
     """Verilate one (top, file list, build) and return the binary path or None."""
     top, filelist, build = key
     label = f"{build}-{top}-{Path(filelist).with_suffix('').as_posix().replace('/', '_')}"
@@ -119,10 +131,16 @@ def build_binary(key, root, build_dir, jobs, log_lock):
             code = "timeout"
     seconds = time.monotonic() - start
     if code != 0 or not binary.exists():
+        if not keep_objects:
+            prune(obj, {log.name})
         with log_lock:
             print(f"build: {label} FAILED ({code}) after {seconds:.0f} s, log {log}")
             print("".join(log.read_text(errors="replace").splitlines(True)[-20:]), flush=True)
         return None
+    # The compiler cache keeps what a rebuild needs; the tree of one testbench
+    # is hundreds of megabytes, too much for a CI disk over forty builds
+    if not keep_objects:
+        prune(obj, {top, log.name})
     with log_lock:
         print(f"build: {label} done in {seconds:.0f} s", flush=True)
     return binary
@@ -197,6 +215,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
                         help="compile jobs and parallel test runs")
     parser.add_argument("--results", help="write name, outcome, seconds and detail here")
+    parser.add_argument("--keep-objects", action="store_true",
+                        help="keep the generated sources and objects of each build")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -229,7 +249,8 @@ def main():
     builders = max(1, min(len(keys), args.jobs // 2))
     jobs_each = max(1, args.jobs // builders)
     with ThreadPoolExecutor(max_workers=builders) as pool:
-        built = pool.map(lambda key: build_binary(key, root, build_dir, jobs_each, lock), keys)
+        built = pool.map(lambda key: build_binary(key, root, build_dir, jobs_each, lock,
+                                                 args.keep_objects), keys)
         binaries = dict(zip(keys, built))
 
     # Run the tests
