@@ -1096,10 +1096,13 @@ No other order receives one. The gate finds these orders by sweeping an
 ownership summary of every handle. The sweep starts at Tk+23, once every order
 accepted before the boundary has been written, and reads 512 handles a cycle,
 so it reads the large build's 65,536 handles in 128 cycles and the small
-build's 8,192 in 16 cycles. A block of 512 handles is held until each session's
-matches in it have entered that session's match buffer, one a cycle, so every
-further match of one session in the same block adds a cycle, and a full match
-buffer adds the cycles it stays full.
+build's 8,192 in 16 cycles. Each session moves through the blocks of 512
+handles on its own. Its matches in a block enter its match buffer one a cycle,
+so every further match of the session in one block delays that session's sweep
+by a cycle, and a full match buffer delays it for the cycles it stays full.
+The sessions share the summary's read port. Sessions at the same block share
+each read and sessions at different blocks take turns, so one session's matches
+can slow another session's sweep but never stop it.
 
 Each gate cancel then travels down the pipeline in a slot of its session in
 which no order record is present and is checked at L against the order's state
@@ -1155,13 +1158,25 @@ session's ``SESSION_CANCEL_GAP``, as long as no other kill is in progress. At
 the fastest gap of 6, the gate cancels of one session can leave back to back,
 one record every 6 cycles.
 
+A kill is in progress from its Tk until its sweep has ended and each order
+that its sweep found has had its gate cancel start on ``m_ord`` or be dropped
+at L, so a kill whose gate cancels still wait after its sweep has ended is
+still in progress. When two kills are in progress at once, the bound covers
+neither of them.
+
+An order found by the sweeps of two kills belongs to the earlier kill. Its gate
+cancel takes that kill's place in the order above and counts among that kill's
+gate cancels for the bound, and the later kill sends none for it. The
+``KILL_STATUS`` bits do not depend on which kill a gate cancel belongs to.
+
 While a session has gate cancels waiting, its ``s_ord`` takes no new record,
 because a session with back-to-back accepted orders leaves no window on
 ``m_ord``. ``s_ord_tready[s]`` is low in every cycle in which bit 8+*s* of
 ``KILL_STATUS`` reads 1. The bit is set from the cycle after the sweep finds
 the session's first order of the kill. It clears in the cycle in which the
 session's last waiting gate cancel presents its first beat on ``m_ord``, or in
-the cycle after that gate cancel is dropped at L. The records already in
+the cycle after that gate cancel is dropped at L, but not before the sweep has
+read the session's last block. The records already in
 flight still leave at T+20, so ``m_ord`` is free for gate cancels 20 cycles
 after ``tready`` drops. A session whose orders are not targeted is never held.
 One session's gate cancels therefore take at least ``SESSION_CANCEL_GAP``

@@ -24,3 +24,4 @@ rtl/sva/szp_lookup_coid_location_chk.sv
 rtl/sva/szp_lookup_ai_chk.sv
 rtl/sva/szp_lookup_chk.sv
 rtl/sva/szp_kill_chk.sv
+rtl/sva/szp_kill_sweep_chk.sv

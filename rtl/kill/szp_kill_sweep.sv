@@ -41,8 +41,12 @@ module szp_kill_sweep
   localparam int unsigned INDEX_W = $clog2(STEP_HANDLES);
   localparam int unsigned GROUP_W = (ROW_HANDLES > 1) ? $clog2(ROW_HANDLES) : 1;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned VISIT_W = ROW_W + 1;
   localparam int unsigned MATCH_W = HANDLE_W + GEN_W + ACCOUNT_W;
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
+  localparam logic [VISIT_W-1:0] END_ROW = VISIT_W'(ROWS);
+  localparam int unsigned REREAD_LEVEL = 2;
+  localparam int unsigned CATCH_UP_ROWS = 8;
 
   typedef struct packed {
     logic toggle;
@@ -52,64 +56,68 @@ module szp_kill_sweep
   } entry_t;
 
   typedef struct packed {
+    logic [ACCOUNT_W-1:0] account;
+    logic [GEN_W-1:0] generation;
+  } detail_t;
+
+  typedef struct packed {
     logic [HANDLE_W-1:0] handle;
     logic [GEN_W-1:0] generation;
     logic [ACCOUNT_W-1:0] account;
   } match_t;
 
-  // Lowest set bit, first by bank and then within the bank
-  function automatic logic [INDEX_W-1:0] lowest(input logic [STEP_HANDLES-1:0] vector);
-    logic [BANKS-1:0] bank_any;
-    logic [BANK_W-1:0] bank;
-    logic [ROW_HANDLES-1:0] bank_bits;
-    logic [GROUP_W-1:0] column;
-    for (int b = 0; b < BANKS; b++) begin
-      bank_any[b] = |vector[b*ROW_HANDLES+:ROW_HANDLES];
-    end
-    bank = '0;
-    for (int b = BANKS - 1; b >= 0; b--) begin
-      if (bank_any[b]) bank = BANK_W'(b);
-    end
-    bank_bits = vector[32'(bank)*ROW_HANDLES+:ROW_HANDLES];
-    column = '0;
-    for (int c = ROW_HANDLES - 1; c >= 0; c--) begin
-      if (bank_bits[c]) column = GROUP_W'(c);
-    end
-    if (BANKS > 1) begin
-      return INDEX_W'({bank, column});
-    end else begin
-      return INDEX_W'(column);
-    end
-  endfunction
+  typedef logic [BANKS-1:0][ROW_HANDLES-1:0] row_bits_t;
 
   // Target of the sweep
-  logic                                        global_q;
-  logic   [NUM_SESSIONS-1:0]                   sessions_q;
-  logic                                        account_valid_q;
-  logic   [   ACCOUNT_W-1:0]                   account_q;
+  logic                                       global_q;
+  logic      [NUM_SESSIONS-1:0]               sessions_q;
+  logic                                       account_valid_q;
+  logic      [   ACCOUNT_W-1:0]               account_q;
+  logic      [NUM_SESSIONS-1:0]               can_match;
 
-  // Row reads
-  logic                                        pending;
-  logic   [       ROW_W-1:0]                   pending_row;
-  logic                                        rows_left;
-  logic                                        load;
+  // Row read and its arrival one cycle later
+  logic      [NUM_SESSIONS-1:0]               want_visit;
+  logic      [NUM_SESSIONS-1:0]               want_reread;
+  logic      [NUM_SESSIONS-1:0]               want_urgent;
+  logic      [NUM_SESSIONS-1:0]               want_first;
+  logic      [       ROW_W-1:0]               lowest_row;
+  logic      [       ROW_W-1:0]               highest_row;
+  logic      [       ROW_W-1:0]               refill_row;
+  logic                                       spread;
+  logic                                       phase;
+  logic      [       ROW_W-1:0]               chosen_row;
+  logic      [NUM_SESSIONS-1:0][   ROW_W-1:0] want_row;
+  logic                                       chosen_valid;
+  logic      [NUM_SESSIONS-1:0]               visit_grant;
+  logic                                       arrive_valid;
+  logic      [       ROW_W-1:0]               arrive_row;
+  logic      [NUM_SESSIONS-1:0]               arrive_visit;
+  row_bits_t [NUM_SESSIONS-1:0]               fresh;
+  detail_t                                    fresh_detail    [BANKS][ROW_HANDLES];
 
-  // Rows being emptied into the buffers
-  logic   [NUM_SESSIONS-1:0][STEP_HANDLES-1:0] held;
-  entry_t [STEP_HANDLES-1:0]                   held_entry;
-  logic   [       ROW_W-1:0]                   held_row;
-  logic   [NUM_SESSIONS-1:0][STEP_HANDLES-1:0] fresh;
-  entry_t [STEP_HANDLES-1:0]                   fresh_entry;
+  // Last row that arrived, shared by every session
+  detail_t                                    stored_detail   [BANKS][ROW_HANDLES];
+  logic                                       stored_valid;
+  logic      [       ROW_W-1:0]               stored_row;
 
-  logic   [NUM_SESSIONS-1:0][     INDEX_W-1:0] pick;
-  logic   [NUM_SESSIONS-1:0]                   extract;
-  logic   [NUM_SESSIONS-1:0]                   drained;
-  logic   [NUM_SESSIONS-1:0]                   buffer_full;
-  logic   [NUM_SESSIONS-1:0]                   buffer_empty;
-  logic   [NUM_SESSIONS-1:0][STEP_HANDLES-1:0] remaining;
-  logic                                        all_drained;
-  logic                                        held_any;
-  logic   [NUM_SESSIONS-1:0]                   found_q;
+  // Position of each session
+  logic      [NUM_SESSIONS-1:0]               active;
+  logic      [NUM_SESSIONS-1:0]               finished;
+  logic      [NUM_SESSIONS-1:0]               sweeping;
+  logic      [NUM_SESSIONS-1:0][ VISIT_W-1:0] visit;
+  row_bits_t [NUM_SESSIONS-1:0]               held;
+  logic      [NUM_SESSIONS-1:0][   ROW_W-1:0] held_row;
+  logic      [NUM_SESSIONS-1:0]               holding;
+  logic      [NUM_SESSIONS-1:0]               drained;
+  logic      [NUM_SESSIONS-1:0]               accept;
+  logic      [NUM_SESSIONS-1:0]               squash;
+  logic      [NUM_SESSIONS-1:0]               stored_here;
+  logic      [NUM_SESSIONS-1:0]               arriving_here;
+  logic      [NUM_SESSIONS-1:0]               extract;
+  logic      [NUM_SESSIONS-1:0][HANDLE_W-1:0] extract_handle;
+  logic      [NUM_SESSIONS-1:0]               buffer_full;
+  logic      [NUM_SESSIONS-1:0]               buffer_empty;
+  logic      [NUM_SESSIONS-1:0]               found_q;
 
   // Take the target at the start
   always_ff @(posedge clk) begin
@@ -121,46 +129,162 @@ module szp_kill_sweep
     end
   end
 
+  assign can_match = (target_global || target_account_valid) ? '1 : target_sessions;
+
   // Match the row that arrives
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     for (genvar c = 0; c < ROW_HANDLES; c++) begin : g_column
-      localparam int unsigned I = b * ROW_HANDLES + c;
-      logic live;
-      logic targeted;
+      entry_t entry;
+      logic   live;
+      logic   targeted;
 
-      assign fresh_entry[I] = entry_t'(sweep_order[b][c*ENTRY_W+:ENTRY_W]);
-      assign live = fresh_entry[I].toggle ^ sweep_exec[b][c];
-      assign targeted = global_q || (account_valid_q && fresh_entry[I].account == account_q);
+      assign entry = entry_t'(sweep_order[b][c*ENTRY_W+:ENTRY_W]);
+      assign live = entry.toggle ^ sweep_exec[b][c];
+      assign targeted = global_q || (account_valid_q && entry.account == account_q);
+      assign fresh_detail[b][c].account = entry.account;
+      assign fresh_detail[b][c].generation = entry.generation;
 
       for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
-        assign fresh[s][I] = live && fresh_entry[I].session == SESSION_W'(s)
+        assign fresh[s][b][c] = live && entry.session == SESSION_W'(s)
             && (targeted || sessions_q[s]);
       end
     end
   end
 
-  // Move one match per session and cycle into its buffer
-  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_extract
-    match_t push_data;
-    match_t pop_data;
-    logic [BUFFER_COUNT_W-1:0] unused_count;
-    logic unused_almost_full;
+  // Keep the last row for the sessions that hold matches in it
+  always_ff @(posedge clk) begin
+    if (arrive_valid) begin
+      stored_detail <= fresh_detail;
+    end
+  end
 
-    assign pick[s] = lowest(held[s]);
-    assign extract[s] = (held[s] != '0) && !buffer_full[s];
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stored_valid <= 1'b0;
+      stored_row   <= '0;
+    end else if (arrive_valid) begin
+      stored_valid <= 1'b1;
+      stored_row   <= arrive_row;
+    end
+  end
 
-    always_comb begin
-      remaining[s] = held[s];
-      remaining[s][pick[s]] = 1'b0;
+  // Serve the lowest row wanted, so that a session a few rows behind catches up and then shares
+  // the reads. When the rows lie far apart, serve the highest every other cycle, so that a
+  // session resuming far behind after a long backlog never halts the others.
+  assign want_first = want_visit | want_urgent;
+
+  always_comb begin
+    lowest_row  = '1;
+    highest_row = '0;
+    refill_row  = '1;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (want_first[s] && want_row[s] < lowest_row) lowest_row = want_row[s];
+      if (want_first[s] && want_row[s] > highest_row) highest_row = want_row[s];
+      if (want_reread[s] && want_row[s] < refill_row) refill_row = want_row[s];
+    end
+  end
+
+  assign spread = 32'(highest_row - lowest_row) >= CATCH_UP_ROWS;
+
+  // A session that reads its held row again to refill its buffer waits for a cycle that no
+  // other session needs, unless its buffer runs low, because each such read yields a single
+  // match while other reads move the stored row on.
+  always_comb begin
+    if (want_first != '0) begin
+      chosen_row = (phase && spread) ? highest_row : lowest_row;
+    end else begin
+      chosen_row = refill_row;
+    end
+  end
+
+  assign chosen_valid = (want_first | want_reread) != '0;
+  assign sweep_read = start || chosen_valid;
+  assign sweep_row = start ? '0 : chosen_row;
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_grant
+    assign visit_grant[s] = !start && want_visit[s] && want_row[s] == chosen_row;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      phase <= 1'b0;
+      arrive_valid <= 1'b0;
+      arrive_row <= '0;
+      arrive_visit <= '0;
+    end else begin
+      phase <= !phase;
+      arrive_valid <= sweep_read;
+      arrive_row <= sweep_row;
+      arrive_visit <= start ? can_match : visit_grant;
+    end
+  end
+
+  // Walk each session through the rows
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_walk
+    logic      [         BANKS-1:0] bank_any;
+    logic      [         BANKS-1:0] bank_first;
+    logic      [   ROW_HANDLES-1:0] bank_bits;
+    logic      [   ROW_HANDLES-1:0] column_first;
+    logic      [        BANK_W-1:0] pick_bank;
+    logic      [       GROUP_W-1:0] pick_column;
+    row_bits_t                      remaining;
+    row_bits_t                      kept;
+    detail_t                        picked;
+    match_t                         push_data;
+    match_t                         pop_data;
+    logic      [BUFFER_COUNT_W-1:0] buffer_count;
+    logic                           unused_almost_full;
+
+    assign holding[s] = held[s] != '0;
+    assign stored_here[s] = stored_valid && stored_row == held_row[s];
+    assign arriving_here[s] = arrive_valid && arrive_row == held_row[s];
+
+    // Ask for the next row, or for the held row again once another row has replaced it
+    assign want_visit[s] = active[s] && !holding[s] && visit[s] != END_ROW;
+    assign finished[s] = visit[s] == END_ROW && !holding[s] && !arrive_visit[s];
+    assign want_reread[s] = holding[s] && !stored_here[s] && !arriving_here[s] && !buffer_full[s];
+    assign want_urgent[s] = want_reread[s] && buffer_count <= BUFFER_COUNT_W'(REREAD_LEVEL);
+    assign want_row[s] = holding[s] ? held_row[s] : visit[s][ROW_W-1:0];
+
+    // Pick the lowest held match, first by bank and then within the bank
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank_any
+      assign bank_any[b] = held[s][b] != '0;
     end
 
-    // A session is drained when nothing is left after this cycle
-    assign drained[s] = (held[s] == '0) || (extract[s] && remaining[s] == '0);
+    assign bank_first = bank_any & (~bank_any + 1'b1);
 
     always_comb begin
-      push_data.handle = HANDLE_W'({held_row, pick[s]});
-      push_data.generation = held_entry[pick[s]].generation;
-      push_data.account = held_entry[pick[s]].account;
+      bank_bits = '0;
+      pick_bank = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        bank_bits = bank_bits | (held[s][b] & {ROW_HANDLES{bank_first[b]}});
+        if (bank_first[b]) pick_bank = BANK_W'(b);
+      end
+    end
+
+    assign column_first = bank_bits & (~bank_bits + 1'b1);
+
+    always_comb begin
+      pick_column = '0;
+      for (int c = 0; c < ROW_HANDLES; c++) begin
+        if (column_first[c]) pick_column = GROUP_W'(c);
+      end
+    end
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_remaining
+      assign remaining[b] = held[s][b] & ~(column_first &{ROW_HANDLES{bank_first[b]}});
+    end
+
+    // Move one match a cycle into the buffer while the held row is stored
+    assign extract[s] = holding[s] && stored_here[s] && !buffer_full[s];
+    assign picked = stored_detail[pick_bank][pick_column];
+
+    assign extract_handle[s] = HANDLE_W'({held_row[s], INDEX_W'({pick_bank, pick_column})});
+
+    always_comb begin
+      push_data.handle = extract_handle[s];
+      push_data.generation = picked.generation;
+      push_data.account = picked.account;
     end
 
     szp_fifo #(
@@ -175,7 +299,7 @@ module szp_kill_sweep
         .pop              (match_pop[s]),
         .pop_data         (pop_data),
         .empty            (buffer_empty[s]),
-        .count            (unused_count),
+        .count            (buffer_count),
         .almost_full_level(BUFFER_COUNT_W'(BUFFER_DEPTH)),
         .almost_full      (unused_almost_full)
     );
@@ -184,57 +308,59 @@ module szp_kill_sweep
     assign match_handle[s] = pop_data.handle;
     assign match_generation[s] = pop_data.generation;
     assign match_account[s] = pop_data.account;
-  end
 
-  assign all_drained = &drained;
-  assign held_any = held != '0;
-
-  // Read the next row once the held one will have drained, and read a row again when it could
-  // not be taken
-  assign load = pending && all_drained;
-  assign sweep_read = start || (pending && (!load || rows_left));
-  assign sweep_row = (start || load) ? ((start || !rows_left) ? '0 : pending_row + 1'b1)
-      : pending_row;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      pending <= 1'b0;
-      pending_row <= '0;
-      rows_left <= 1'b0;
-    end else begin
-      pending <= sweep_read;
-      if (sweep_read) begin
-        pending_row <= sweep_row;
+    // Drop held matches that a new read of the row no longer shows live. The order ended, and
+    // its handle may already belong to an order that is not a target.
+    always_comb begin
+      kept = extract[s] ? remaining : held[s];
+      if (arriving_here[s]) begin
+        kept = kept & fresh[s];
       end
-      if (start) begin
-        rows_left <= ROWS > 1;
-      end else if (load && pending_row == ROW_W'(ROWS - 2)) begin
-        rows_left <= 1'b0;
+    end
+
+    // Take a first visit when nothing of the held row is left after this cycle. Otherwise the
+    // row was read ahead of the held one and is read again later.
+    assign drained[s] = !holding[s] || (extract[s] && remaining == '0);
+    assign accept[s]  = arrive_visit[s] && drained[s];
+    assign squash[s]  = arrive_visit[s] && !drained[s];
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        held[s] <= '0;
+        held_row[s] <= '0;
+      end else if (accept[s]) begin
+        held[s] <= fresh[s];
+        held_row[s] <= arrive_row;
+      end else begin
+        held[s] <= kept;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        active[s] <= 1'b0;
+        visit[s]  <= '0;
+      end else if (start) begin
+        active[s] <= can_match[s];
+        visit[s]  <= can_match[s] ? VISIT_W'(1) : '0;
+      end else begin
+        if (finished[s]) begin
+          active[s] <= 1'b0;
+        end
+        if (squash[s]) begin
+          visit[s] <= VISIT_W'(arrive_row);
+        end else if (visit_grant[s]) begin
+          visit[s] <= visit[s] + 1'b1;
+        end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      held <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        held[s] <= load ? fresh[s] : (extract[s] ? remaining[s] : held[s]);
-      end
-    end
-  end
+  assign sweeping = active & ~finished;
+  assign running  = (sweeping != '0) || arrive_valid;
 
-  always_ff @(posedge clk) begin
-    if (load) begin
-      held_entry <= fresh_entry;
-      held_row   <= pending_row;
-    end
-  end
-
-  assign running = pending || held_any;
-
-  // Keep a session marked from its first match to the end of the sweep. Its buffer can run
-  // empty while another session holds a block, and the hold of its s_ord must not lapse then.
+  // Keep a session marked from its first match until its own sweep ends, so that the hold of
+  // its s_ord does not lapse while its buffer is empty between two rows.
   always_ff @(posedge clk) begin
     if (rst || start) begin
       found_q <= '0;
@@ -243,6 +369,6 @@ module szp_kill_sweep
     end
   end
 
-  assign match_found = running ? found_q : '0;
+  assign match_found = found_q & sweeping;
 
 endmodule

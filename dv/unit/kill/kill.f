@@ -18,4 +18,5 @@ rtl/kill/szp_order_summary.sv
 rtl/kill/szp_kill_sweep.sv
 rtl/kill/szp_kill.sv
 rtl/sva/szp_kill_chk.sv
+rtl/sva/szp_kill_sweep_chk.sv
 dv/unit/kill/tb_szp_kill.sv

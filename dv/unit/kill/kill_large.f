@@ -18,5 +18,6 @@ rtl/kill/szp_order_summary.sv
 rtl/kill/szp_kill_sweep.sv
 rtl/kill/szp_kill.sv
 rtl/sva/szp_kill_chk.sv
+rtl/sva/szp_kill_sweep_chk.sv
 -GNUM_HANDLES=65536
 dv/unit/kill/tb_szp_kill.sv

@@ -125,6 +125,11 @@ module tb_szp_kill
   int       drop_percent;
   int       hold_percent;
 
+  // Egress pacing for the bound check, off while pace_gap is 0
+  int       pace_gap;
+  int       last_start    [NUM_SESSIONS];
+  int       starts        [NUM_SESSIONS][$];
+
   // Kill state history for the verdict model
   bit       global_history [int];
   int       session_history[int];
@@ -197,6 +202,8 @@ module tb_szp_kill
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       offered[s].delete();
       expected[s].delete();
+      starts[s].delete();
+      last_start[s] = -1000;
     end
     global_history.delete();
     session_history.delete();
@@ -283,6 +290,7 @@ module tb_szp_kill
           dropped++;
         end else begin
           gate_cancel.started[in_flight[index].session] = 1'b1;
+          starts[in_flight[index].session].push_back(cycle);
         end
         returned[in_flight[index].session]++;
         in_flight.delete(index);
@@ -309,7 +317,11 @@ module tb_szp_kill
       item.generation = int'(gate_cancel.offer_generation[session]);
       item.account = int'(gate_cancel.offer_account[session]);
       item.due = cycle + STAGE_LEDGER + $urandom_range(return_delay, 1);
+      if (pace_gap > 0 && item.due < last_start[session] + pace_gap) begin
+        item.due = last_start[session] + pace_gap;
+      end
       while (due_taken(item.due)) item.due++;
+      last_start[session] = item.due;
       item.drop = chance(drop_percent) != 0;
       gate_cancel.take[session] = 1'b1;
       in_flight.push_back(item);
@@ -438,6 +450,7 @@ module tb_szp_kill
     return_delay = 12;
     drop_percent = 10;
     hold_percent = (test_name == "kill_unit_summary") ? 20 : 0;
+    pace_gap = 0;
     $display("Running %s with %0d handles", test_name, NUM_HANDLES);
     reset_all();
     wait_init();
@@ -450,6 +463,7 @@ module tb_szp_kill
       "kill_unit_disconnect": run_disconnect();
       "kill_unit_overlap": run_overlap();
       "kill_unit_hold": run_hold();
+      "kill_unit_cross": run_cross();
       default: begin
         $display("ERROR unknown test %s", test_name);
         $fatal(1);
@@ -601,17 +615,17 @@ module tb_szp_kill
                first_read - start, KILL_SWEEP_START - 1);
       errors++;
     end
-    // A block is held while any session still has matches of it to buffer, one a cycle
+    // Every further match of a session in one block costs that session a cycle
     begin
       automatic int extra = 0;
-      for (int block = 0; block < ROWS; block++) begin
-        automatic int most = 0;
-        for (int s = 0; s < NUM_SESSIONS; s++) begin
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        automatic int own = 0;
+        for (int block = 0; block < ROWS; block++) begin
           automatic int count = 0;
           foreach (expected[s][index]) if (expected[s][index] / STEP_HANDLES == block) count++;
-          if (count > most) most = count;
+          if (count > 1) own += count - 1;
         end
-        if (most > 1) extra += most - 1;
+        if (own > extra) extra = own;
       end
       $display("sweep: %0d cycles allowed for %0d rows and their matches", ROWS + extra + 1,
                ROWS);
@@ -898,9 +912,10 @@ module tb_szp_kill
     end
   endtask
 
-  // Kill sessions 0 and 1 while session 1's orders in rows 1 and 2 hold the sweep, so that
-  // session 0's buffer empties between its matches in rows 0 and 15. Then kill session 0 again
-  // after a release while the first kill's gate cancels still wait.
+  // Kill sessions 0 and 1, with session 0's matches in the first row outnumbering its buffer and
+  // credits, so that its gate cancels still wait when the sweep ends and its buffer can run
+  // empty before its matches in the last row. Then kill session 0 again after a release while
+  // the first kill's gate cancels still wait.
   task automatic run_hold();
     bit seen[NUM_SESSIONS];
     int owed[NUM_SESSIONS];
@@ -908,17 +923,17 @@ module tb_szp_kill
     drop_percent = 0;
     return_delay = 40;
 
-    // Place orders at both ends of session 0's range and a dense block of session 1
+    // Place orders at both ends of session 0's range and a block of session 1
     for (int index = 0; index < 110; index++) begin
       automatic int handle;
       automatic int session;
-      if (index < 4) begin
+      if (index < 40) begin
         handle  = pick_handle(0, STEP_HANDLES - 1);
         session = 0;
-      end else if (index < 8) begin
+      end else if (index < 44) begin
         handle  = pick_handle(NUM_HANDLES - STEP_HANDLES, NUM_HANDLES - 1);
         session = 0;
-      end else if (index < 90) begin
+      end else if (index < 64) begin
         handle  = pick_handle(STEP_HANDLES, 3 * STEP_HANDLES - 1);
         session = 1;
       end else begin
@@ -1017,6 +1032,86 @@ module tb_szp_kill
       step();
     end
     compare_offers("two kills of session 0");
+  endtask
+
+  // One session with hundreds of matches in one block and the others with a few, some of them
+  // in the same block. Egress is paced at pace_gap, and the n-th gate cancel of every session
+  // must start by Tk + 320 + n * pace_gap.
+  task automatic run_cross();
+    int kill_cycle;
+    int counts[NUM_SESSIONS];
+    drop_percent = 0;
+    return_delay = 8;
+    pace_gap = 6;
+
+    // Place the orders
+    for (int index = 0; index < 340; index++) begin
+      automatic int handle;
+      automatic int session;
+      if (index < 300) begin
+        handle  = pick_handle(2 * STEP_HANDLES, 3 * STEP_HANDLES - 1);
+        session = 0;
+      end else if (index < 310) begin
+        handle  = pick_handle(2 * STEP_HANDLES, 3 * STEP_HANDLES - 1);
+        session = 1 + index % (NUM_SESSIONS - 1);
+      end else if (index < 330) begin
+        handle  = pick_handle(3 * STEP_HANDLES, NUM_HANDLES - 1);
+        session = 1 + index % (NUM_SESSIONS - 1);
+      end else begin
+        handle  = pick_handle(NUM_HANDLES - STEP_HANDLES, NUM_HANDLES - 1);
+        session = 1 + index % (NUM_SESSIONS - 1);
+      end
+      idle_inputs();
+      cycle_body();
+      if (handle >= 0) new_order(session, index % 7, handle);
+      step();
+    end
+    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+      idle_inputs();
+      cycle_body();
+      step();
+    end
+    $display("cycle %0d: %0d live orders", cycle, live.size());
+
+    // Kill every session
+    expect_target(1, 0, -1);
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      counts[s] = expected[s].size();
+      starts[s].delete();
+    end
+    idle_inputs();
+    kill_cycle = cycle;
+    kill_global();
+    step();
+    drain("global kill", 20_000);
+
+    // Check each session's starts against the bound
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      automatic int worst = -1_000_000;
+      automatic int worst_index = 0;
+      if (starts[s].size() != counts[s]) begin
+        $display("ERROR session %0d: %0d gate cancels started, model %0d", s, starts[s].size(),
+                 counts[s]);
+        errors++;
+      end
+      foreach (starts[s][index]) begin
+        automatic int late = starts[s][index] - (kill_cycle + 320 + (index + 1) * pace_gap);
+        if (late > worst) begin
+          worst = late;
+          worst_index = index + 1;
+        end
+        if (late > 0) begin
+          $display("ERROR session %0d: gate cancel %0d starts at Tk+%0d, bound Tk+%0d", s,
+                   index + 1, starts[s][index] - kill_cycle, 320 + (index + 1) * pace_gap);
+          errors++;
+        end
+      end
+      if (starts[s].size() != 0) begin
+        $display("session %0d: %0d gate cancels, first at Tk+%0d, closest to the bound is %0d at %0d cycles from it",
+                 s, starts[s].size(), starts[s][0] - kill_cycle, worst_index, worst);
+      end
+    end
+    compare_offers("cross-session global kill");
   endtask
 
 endmodule

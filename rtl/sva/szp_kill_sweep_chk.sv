@@ -1,0 +1,82 @@
+// Kill sweep checks
+
+module szp_kill_sweep_chk
+  import szp_pkg::*;
+#(
+    parameter int unsigned NUM_SESSIONS = 4,
+    parameter int unsigned ROWS = 128,
+    parameter int unsigned STEP_HANDLES = 512,
+    parameter int unsigned VISIT_W = 8
+) (
+    input logic                                      clk,
+    input logic                                      rst,
+    input logic                                      start,
+    input logic                                      running,
+    input logic [NUM_SESSIONS-1:0]                   extract,
+    input logic [NUM_SESSIONS-1:0][    HANDLE_W-1:0] extract_handle,
+    input logic [NUM_SESSIONS-1:0]                   accept,
+    input logic [NUM_SESSIONS-1:0][STEP_HANDLES-1:0] held,
+    input logic [NUM_SESSIONS-1:0][     VISIT_W-1:0] visit
+);
+
+  logic [NUM_SESSIONS-1:0]               seen;
+  logic [NUM_SESSIONS-1:0][HANDLE_W-1:0] last_handle;
+
+  // Track the last match of each session in this sweep
+  always_ff @(posedge clk) begin
+    if (rst || start) begin
+      seen <= '0;
+    end else begin
+      seen <= seen | extract;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (extract[s]) last_handle[s] <= extract_handle[s];
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
+    // Check the handle order within a sweep
+    assert property (@(posedge clk) disable iff (rst)
+        extract[s] && seen[s] |-> extract_handle[s] > last_handle[s])
+    else
+      $error(
+          "szp_kill_sweep_chk: session %0d found handle %0d after handle %0d",
+          s,
+          extract_handle[s],
+          last_handle[s]
+      );
+
+    // Check that held matches only leave, except when a new row is taken
+    assert property (@(posedge clk) disable iff (rst) !accept[s] |=> (held[s] & ~$past(
+        held[s]
+    )) == '0)
+    else $error("szp_kill_sweep_chk: session %0d gained a match outside a row load", s);
+
+    assert property (@(posedge clk) disable iff (rst) 32'(visit[s]) <= ROWS)
+    else $error("szp_kill_sweep_chk: session %0d visits row %0d", s, visit[s]);
+
+    assert property (@(posedge clk) disable iff (rst) !running |-> held[s] == '0)
+    else $error("szp_kill_sweep_chk: session %0d holds matches with the sweep over", s);
+  end
+
+endmodule
+
+bind szp_kill_sweep szp_kill_sweep_chk #(
+    .NUM_SESSIONS(NUM_SESSIONS),
+    .ROWS        (ROWS),
+    .STEP_HANDLES(STEP_HANDLES),
+    .VISIT_W     (VISIT_W)
+) u_kill_sweep_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .start         (start),
+    .running       (running),
+    .extract       (extract),
+    .extract_handle(extract_handle),
+    .accept        (accept),
+    .held          (held),
+    .visit         (visit)
+);
