@@ -22,44 +22,59 @@ module szp_decision
   localparam int unsigned CARRY_ADDR_W = $clog2(CARRY_DEPTH);
   localparam int unsigned CARRY_W = STAMP_W + RECORD_W;
   localparam int unsigned COMBINATIONS = 4;
+  localparam int unsigned SOURCES = 7;
 
-  // Lowest nonzero reason of two
-  function automatic reason_e first_reason(input reason_e left, input reason_e right);
-    if (left == REASON_NONE) begin
-      return right;
-    end else if (right == REASON_NONE || left < right) begin
-      return left;
-    end else begin
-      return right;
+  localparam int unsigned REASON_CODES = int'(REASON_CAPACITY_POSITIONS) + 1;
+
+  typedef logic [REASON_CODES-1:1] reason_set_t;
+
+  // One bit per reject code
+  function automatic reason_set_t reason_bit(input reason_e reason);
+    reason_bit = '0;
+    for (int code = 1; code < REASON_CODES; code++) begin
+      reason_bit[code] = reason == reason_e'(code);
     end
   endfunction
 
-  logic       [          CARRY_ADDR_W-1:0]                cycle;
-  logic       [STAGE_HANDOFF:STAGE_SLOT+1]                slot_valid_q;
-  logic       [STAGE_HANDOFF:STAGE_SLOT+1]                ord_valid_q;
-  logic       [ STAGE_LEDGER:STAGE_SLOT+1]                exe_valid_q;
-  logic       [STAGE_HANDOFF:STAGE_SLOT+1]                gate_q;
-  logic       [STAGE_HANDOFF:STAGE_SLOT+1][SESSION_W-1:0] session_q;
-  reason_e    [ STAGE_LEDGER:STAGE_SLOT+1]                framing_q;
+  // Lowest code of a set
+  function automatic reason_e lowest_reason(input reason_set_t set);
+    lowest_reason = REASON_NONE;
+    for (int code = REASON_CODES - 1; code >= 1; code--) begin
+      if (set[code]) lowest_reason = reason_e'(code);
+    end
+  endfunction
 
-  reason_e    [          COMBINATIONS-1:0]                verdict;
-  reason_e    [          COMBINATIONS-1:0]                ledger_reason;
-  logic       [                       1:0]                accept_history;
-  reason_e                                                selected;
-  logic                                                   ord_accept;
+  logic        [          CARRY_ADDR_W-1:0]                cycle;
+  logic        [STAGE_HANDOFF:STAGE_SLOT+1]                slot_valid_q;
+  logic        [STAGE_HANDOFF:STAGE_SLOT+1]                ord_valid_q;
+  logic        [ STAGE_LEDGER:STAGE_SLOT+1]                exe_valid_q;
+  logic        [STAGE_HANDOFF:STAGE_SLOT+1]                gate_q;
+  logic        [STAGE_HANDOFF:STAGE_SLOT+1][SESSION_W-1:0] session_q;
+  reason_e     [ STAGE_LEDGER:STAGE_SLOT+1]                framing_q;
 
-  logic                                                   handoff_accept;
-  reason_e                                                handoff_reason;
-  logic                                                   handoff_keep_handle;
-  logic       [              HANDLE_W-1:0]                handoff_handle;
-  logic       [                 GEN_W-1:0]                handoff_generation;
-  order_rec_t                                             handoff_matched;
-  reason_e    [          COMBINATIONS-1:0]                client_verdict;
+  reason_set_t [          COMBINATIONS-1:0]                verdict_set;
+  logic        [          COMBINATIONS-1:0]                verdict_refused;
+  reason_set_t [          COMBINATIONS-1:0]                ledger_set;
+  logic        [          COMBINATIONS-1:0]                ledger_refused;
+  reason_e     [          COMBINATIONS-1:0]                ledger_reason;
+  logic        [                       1:0]                accept_history;
+  reason_e                                                 selected;
+  logic                                                    ord_accept;
 
-  order_rec_t                                             carry_rec;
-  logic       [               CARRY_W-1:0]                carry_write;
-  logic       [               CARRY_W-1:0]                carry_read;
-  order_rec_t                                             base;
+  logic                                                    handoff_accept;
+  reason_e                                                 handoff_reason;
+  logic                                                    handoff_keep_handle;
+  logic        [              HANDLE_W-1:0]                handoff_handle;
+  logic        [                 GEN_W-1:0]                handoff_generation;
+  order_rec_t                                              handoff_matched;
+  reason_e     [          COMBINATIONS-1:0][  SOURCES-1:0] client_reason;
+  reason_set_t [          COMBINATIONS-1:0]                client_set;
+  logic        [          COMBINATIONS-1:0]                client_refused;
+
+  order_rec_t                                              carry_rec;
+  logic        [               CARRY_W-1:0]                carry_write;
+  logic        [               CARRY_W-1:0]                carry_read;
+  order_rec_t                                              base;
 
   // Count cycles for the carry RAM address
   always_ff @(posedge clk) begin
@@ -114,33 +129,50 @@ module szp_decision
   );
 
   // Combine verdicts per accept combination at stage 9
-  for (genvar combination = 0; combination < COMBINATIONS; combination++) begin : g_combine
-    assign client_verdict[combination] = first_reason(
-        first_reason(
-            framing_q[STAGE_VERDICT], lookup.ord_reason[combination]
-        ),
-        first_reason(
-            first_reason(
-                static_verdict.reason[combination], order_verdict.reason[combination]
-            ),
-            first_reason(
-                exposure_verdict.reason[combination],
-                first_reason(
-                    rate_verdict.reason[combination], kill_verdict.reason[combination])))
-    );
+  // Merge the reasons as code bits and find the lowest code at L, so the verdict ports see only
+  // a decode and an OR before the register.
+  always_comb begin
+    for (int combination = 0; combination < COMBINATIONS; combination++) begin
+      client_reason[combination] = {
+        framing_q[STAGE_VERDICT],
+        lookup.ord_reason[combination],
+        static_verdict.reason[combination],
+        order_verdict.reason[combination],
+        exposure_verdict.reason[combination],
+        rate_verdict.reason[combination],
+        kill_verdict.reason[combination]
+      };
+      client_set[combination] = '0;
+      client_refused[combination] = 1'b0;
+      for (int source = 0; source < SOURCES; source++) begin
+        client_set[combination] |= reason_bit(client_reason[combination][source]);
+        client_refused[combination] |= client_reason[combination][source] != REASON_NONE;
+      end
 
-    // Judge a gate cancel by the order verdict alone
-    assign verdict[combination] = gate_q[STAGE_VERDICT] ? order_verdict.reason[combination]
-        : client_verdict[combination];
+      // Judge a gate cancel by the order verdict alone
+      if (gate_q[STAGE_VERDICT]) begin
+        verdict_set[combination] = reason_bit(order_verdict.reason[combination]);
+        verdict_refused[combination] = order_verdict.reason[combination] != REASON_NONE;
+      end else begin
+        verdict_set[combination] = client_set[combination];
+        verdict_refused[combination] = client_refused[combination];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    ledger_reason <= verdict;
+    ledger_set     <= verdict_set;
+    ledger_refused <= verdict_refused;
+  end
+
+  // Take the lowest code of each combination
+  for (genvar combination = 0; combination < COMBINATIONS; combination++) begin : g_lowest
+    assign ledger_reason[combination] = lowest_reason(ledger_set[combination]);
   end
 
   // Select by the accepts of the two slots ahead
   assign selected   = ledger_reason[accept_history];
-  assign ord_accept = ord_valid_q[STAGE_LEDGER] && (selected == REASON_NONE);
+  assign ord_accept = ord_valid_q[STAGE_LEDGER] && !ledger_refused[accept_history];
 
   always_ff @(posedge clk) begin
     if (rst) begin

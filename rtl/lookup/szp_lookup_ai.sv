@@ -68,7 +68,7 @@ module szp_lookup_ai
   logic [LAST:PLAN] stage_fill;
   logical_t [1:0][2:1] stage_override;
   logical_t [1:0][LEDGER:3] stage_logic;
-  track_t [1:0][LAST:3] stage_track;
+  track_t [1:0][LAST-1:3] stage_track;
   target_t [1:0][LAST:LEDGER] stage_plan;
   logic [LEDGER:LEDGER] stage_exe_full;
   logic [1:0][LAST:LEDGER+1][VALUE_W-1:0] stage_value;
@@ -86,6 +86,9 @@ module szp_lookup_ai
   logic [1:0][KEY_W-1:0] insert_key;
   logic [1:0][VALUE_W-1:0] insert_value;
   target_t remove_target;
+  target_t remove_next;
+  track_t remove_track;
+  logic [SLOTS-1:0] unused_remove_occ;
   target_t [3:0] reserve;
   logic [1:0] busy_valid;
   row_t [1:0][WAYS-1:0] busy_rows;
@@ -274,7 +277,7 @@ module szp_lookup_ai
         stage_track[lane][stage+1] <= track(stage_track[lane][stage], events);
         if (next.placed) stage_track[lane][stage+1].loc <= next.loc;
       end
-      for (int unsigned stage = LEDGER; stage < LAST; stage++) begin
+      for (int unsigned stage = LEDGER; stage < LAST - 1; stage++) begin
         stage_track[lane][stage+1] <= track(stage_track[lane][stage], events);
       end
     end
@@ -381,6 +384,12 @@ module szp_lookup_ai
   logic own_match;
   logic ahead_order_need;
   logic ahead_order_stash;
+  logic [SLOTS-1:0] exe_pick;
+  logic [SLOTS-1:0] order_free;
+  logic exe_take_ram;
+  logic exe_take_stash;
+  logic order_room;
+  logic order_stash_room;
 
   function automatic target_t first_target(input logic [SLOTS-1:0] free,
                                            input logic [STASH_DEPTH-1:0] stash,
@@ -430,6 +439,7 @@ module szp_lookup_ai
       end
     end
     plan_stash[EXEC] = ~stash_valid & ~plan_claimed;
+    order_free = plan_free[ORDER];
 
     // Records one ahead
     ahead_exe_match_exe = stage_valid[EXEC][LEDGER]
@@ -471,10 +481,19 @@ module szp_lookup_ai
       plan_target[ORDER].sidx  = stage_plan[ORDER][LEDGER].sidx;
     end
 
+    // Room left for the order lane, formed without encoding the execution lane's pick
+    exe_pick = plan_free[EXEC] & ~(plan_free[EXEC] - 1'b1);
+    exe_take_ram = plan_target[EXEC].valid && (|plan_free[EXEC]);
+    exe_take_stash = plan_target[EXEC].valid && !(|plan_free[EXEC]);
+    order_room = |(order_free & ~(exe_take_ram ? exe_pick : '0));
+    order_stash_room = exe_take_stash ? (plan_stash[EXEC] & (plan_stash[EXEC] - 1'b1)) != '0
+        : |plan_stash[EXEC];
+
     own_match = stage_valid[EXEC][PLAN] && stage_fill[PLAN]
         && stage_key[EXEC][PLAN] == stage_key[ORDER][PLAN];
     for (int unsigned combination = 0; combination < 4; combination++) begin
       logic ahead_accepted;
+      logic [31:0] ahead_count;
       logic counted;
       logic fits;
       ahead_accepted = combination[0];
@@ -483,9 +502,15 @@ module szp_lookup_ai
           && ((!stage_logic[ORDER][PLAN].hit && !(ledger_exe_alloc && ahead_exe_match_order)
           && !(ahead_accepted && ahead_order_need && ahead_order_match_order))
           || ahead_exe_match_order);
-      counted = 32'(free_count) > RESERVE + 32'(ledger_exe_alloc)
-          + 32'(ahead_accepted && ahead_order_need) + 32'(plan_target[EXEC].valid);
-      fits = (|plan_free[ORDER]) || (|plan_stash[ORDER]) || (!ahead_accepted && ahead_order_stash);
+      ahead_count = 32'(ledger_exe_alloc) + 32'(ahead_accepted && ahead_order_need);
+
+      // Compare both counts and pick late, because the execution lane's plan arrives last
+      if (plan_target[EXEC].valid) begin
+        counted = 32'(free_count) > RESERVE + ahead_count + 1;
+      end else begin
+        counted = 32'(free_count) > RESERVE + ahead_count;
+      end
+      fits = order_room || order_stash_room || (!ahead_accepted && ahead_order_stash);
       verdict[combination] = (order_need[combination] && !(counted && fits))
           ? REASON_CAPACITY_POSITIONS : REASON_NONE;
     end
@@ -524,15 +549,29 @@ module szp_lookup_ai
     insert_target[ORDER] = stage_plan[ORDER][LAST];
     insert_key[ORDER] = stage_key[ORDER][LAST];
     insert_value[ORDER] = stage_value[ORDER][LAST];
+  end
 
-    remove_target = '0;
-    if (stage_free[LAST] && stage_track[EXEC][LAST].loc.kind != LOC_NONE) begin
-      remove_target.valid = 1'b1;
-      remove_target.stash = stage_track[EXEC][LAST].loc.kind == LOC_STASH;
-      remove_target.way   = stage_track[EXEC][LAST].loc.way;
-      remove_target.pos   = stage_track[EXEC][LAST].loc.pos;
-      remove_target.row   = stage_track[EXEC][LAST].rows[stage_track[EXEC][LAST].loc.way];
-      remove_target.sidx  = stage_track[EXEC][LAST].loc.sidx;
+  // Locate the free a cycle early so the removal leaves a register
+  always_comb begin
+    remove_track = track(stage_track[EXEC][LAST-1], events);
+    remove_next  = '0;
+    if (stage_free[LAST-1] && remove_track.loc.kind != LOC_NONE) begin
+      remove_next.valid = 1'b1;
+      remove_next.stash = remove_track.loc.kind == LOC_STASH;
+      remove_next.way   = remove_track.loc.way;
+      remove_next.pos   = remove_track.loc.pos;
+      remove_next.row   = remove_track.rows[remove_track.loc.way];
+      remove_next.sidx  = remove_track.loc.sidx;
+    end
+  end
+
+  assign unused_remove_occ = remove_track.occ;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      remove_target <= '0;
+    end else begin
+      remove_target <= remove_next;
     end
   end
 

@@ -2,7 +2,9 @@
 
 module szp_decision_chk
   import szp_pkg::*;
-(
+#(
+    localparam int unsigned REASON_CODES = int'(REASON_CAPACITY_POSITIONS) + 1
+) (
     input logic    clk,
     input logic    rst,
     input logic    slot_ord_valid,
@@ -13,7 +15,10 @@ module szp_decision_chk
     input logic    handoff_valid,
     input logic    handoff_accept,
     input logic    send_valid,
-    input logic    drop_valid
+    input logic    drop_valid,
+
+    input logic [3:0]                   ledger_refused,
+    input logic [3:0][REASON_CODES-1:1] ledger_set
 );
 
   logic [STAGE_HANDOFF:0] ord_shadow;
@@ -41,6 +46,13 @@ module szp_decision_chk
   assert property (@(posedge clk) disable iff (rst)
       ledger_ord_valid && !ledger_ord_accept |-> ledger_ord_reason != REASON_NONE)
   else $error("szp_decision_chk: reject without a reason");
+
+  // Check that every refusal carries a known code
+  for (genvar combination = 0; combination < 4; combination++) begin : g_combination
+    assert property (@(posedge clk) disable iff (rst)
+        ledger_ord_valid |-> ledger_refused[combination] == (ledger_set[combination] != '0))
+    else $error("szp_decision_chk: verdict reason outside the known codes");
+  end
 
   // Check the hand-off follows L by one cycle
   assert property (@(posedge clk) disable iff (rst)
@@ -80,5 +92,7 @@ bind szp_decision szp_decision_chk u_decision_chk (
     .handoff_valid    (handoff.valid),
     .handoff_accept   (handoff.accept),
     .send_valid       (gate_cancel.send_valid),
-    .drop_valid       (gate_cancel.drop_valid)
+    .drop_valid       (gate_cancel.drop_valid),
+    .ledger_refused   (ledger_refused),
+    .ledger_set       (ledger_set)
 );
