@@ -27,6 +27,7 @@ module szp_exposure
   localparam int unsigned POSITION_INDEX_W = (NUM_HANDLES > 1) ? $clog2(NUM_HANDLES) : 1;
   localparam int unsigned PRODUCT_STAGE = 4;
   localparam int unsigned READ_STAGE = 5;
+  localparam int unsigned ROW_READ_STAGE = 4;
   localparam int unsigned MERGE_STAGE = 6;
   localparam int unsigned DELTA_STAGE = 8;
   localparam int unsigned LIMITS_STAGE = 3;
@@ -79,6 +80,7 @@ module szp_exposure
   view_t [1:0] view_merged;
   view_t [1:0] view_check;
   view_t [1:0] view_ledger;
+  logic [1:0] row_read_q;
   logic [1:0] row_valid_q;
   account_order_t [1:0] account_order_row;
   account_exec_t [1:0] account_exec_row;
@@ -286,17 +288,20 @@ module szp_exposure
       .view_ledger(view_ledger[EXEC_LANE])
   );
 
-  // Row reads at stage 5
+  // Row reads at stage 4
   logic [1:0] account_read;
   logic [1:0][ACCOUNT_INDEX_W-1:0] account_index;
   logic [1:0] position_read;
   logic [1:0][POSITION_INDEX_W-1:0] position_index;
 
   always_comb begin
-    account_read[ORDER_LANE] = stage_q[READ_STAGE].ord_active || stage_q[READ_STAGE].rb_active;
-    account_index[ORDER_LANE] = stage_q[READ_STAGE].ord_account_ok ? stage_q[READ_STAGE].ord_account[ACCOUNT_INDEX_W-1:0] : '0;
-    account_read[EXEC_LANE] = stage_q[READ_STAGE].exe_active;
-    account_index[EXEC_LANE] = stage_q[READ_STAGE].exe_account_ok ? stage_q[READ_STAGE].exe_account[ACCOUNT_INDEX_W-1:0] : '0;
+    account_read[ORDER_LANE] = stage_q[ROW_READ_STAGE].ord_active
+        || stage_q[ROW_READ_STAGE].rb_active;
+    account_index[ORDER_LANE] = stage_q[ROW_READ_STAGE].ord_account_ok
+        ? stage_q[ROW_READ_STAGE].ord_account[ACCOUNT_INDEX_W-1:0] : '0;
+    account_read[EXEC_LANE] = stage_q[ROW_READ_STAGE].exe_active;
+    account_index[EXEC_LANE] = stage_q[ROW_READ_STAGE].exe_account_ok
+        ? stage_q[ROW_READ_STAGE].exe_account[ACCOUNT_INDEX_W-1:0] : '0;
     for (int lane = 0; lane < 2; lane++) begin
       position_read[lane]  = account_read[lane];
       position_index[lane] = locate_read[lane].index[POSITION_INDEX_W-1:0];
@@ -305,9 +310,11 @@ module szp_exposure
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      row_read_q  <= '0;
       row_valid_q <= '0;
     end else begin
-      row_valid_q <= account_read;
+      row_read_q  <= account_read;
+      row_valid_q <= row_read_q;
     end
   end
 

@@ -13,7 +13,7 @@ module szp_exposure_ledger
     input  logic rst,
     output logic init_busy,
 
-    // Reads at stage 5, port a for the order lane and port b for the execution lane
+    // Reads at stage 4, port a for the order lane and port b for the execution lane
     input logic [1:0] account_read,
     input logic [1:0][ACCOUNT_INDEX_W-1:0] account_index,
     input logic [1:0] position_read,
@@ -61,6 +61,12 @@ module szp_exposure_ledger
   logic [POSITION_INDEX_W-1:0] position_exec_index_q;
   position_exec_t position_exec_data_q;
   logic position_exec_follow_q;
+
+  // Row data at stage 5
+  account_order_t [1:0] account_order_read;
+  account_exec_t [1:0] account_exec_read;
+  position_order_row_t [1:0] position_order_read;
+  position_exec_row_t [1:0] position_exec_read;
 
   // Tags
   logic order_tag_read;
@@ -147,10 +153,10 @@ module szp_exposure_ledger
       .clk(clk),
       .rd_en_a(account_read[0]),
       .rd_addr_a(account_index[0]),
-      .rd_data_a(account_order_row[0]),
+      .rd_data_a(account_order_read[0]),
       .rd_en_b(account_read[1]),
       .rd_addr_b(account_index[1]),
-      .rd_data_b(account_order_row[1]),
+      .rd_data_b(account_order_read[1]),
       .wr_en(init_busy ? sweep_account : account_order_write_q),
       .wr_addr(init_busy ? sweep_row[ACCOUNT_INDEX_W-1:0] : account_order_index_q),
       .wr_data(init_busy ? '0 : account_order_data_q)
@@ -163,10 +169,10 @@ module szp_exposure_ledger
       .clk(clk),
       .rd_en_a(account_read[0]),
       .rd_addr_a(account_index[0]),
-      .rd_data_a(account_exec_row[0]),
+      .rd_data_a(account_exec_read[0]),
       .rd_en_b(account_read[1]),
       .rd_addr_b(account_index[1]),
-      .rd_data_b(account_exec_row[1]),
+      .rd_data_b(account_exec_read[1]),
       .wr_en(init_busy ? sweep_account : account_exec_write_q),
       .wr_addr(init_busy ? sweep_row[ACCOUNT_INDEX_W-1:0] : account_exec_index_q),
       .wr_data(init_busy ? '0 : account_exec_data_q)
@@ -180,10 +186,10 @@ module szp_exposure_ledger
       .clk(clk),
       .rd_en_a(position_read[0]),
       .rd_addr_a(position_index[0]),
-      .rd_data_a(position_order_row[0]),
+      .rd_data_a(position_order_read[0]),
       .rd_en_b(position_read[1]),
       .rd_addr_b(position_index[1]),
-      .rd_data_b(position_order_row[1]),
+      .rd_data_b(position_order_read[1]),
       .wr_en(init_busy || position_order_write_q),
       .wr_addr(init_busy ? sweep_row[POSITION_INDEX_W-1:0] : position_order_index_q),
       .wr_data(init_busy ? '0 : {order_tag_new, position_order_data_q})
@@ -196,10 +202,10 @@ module szp_exposure_ledger
       .clk(clk),
       .rd_en_a(position_read[0]),
       .rd_addr_a(position_index[0]),
-      .rd_data_a(position_exec_row[0]),
+      .rd_data_a(position_exec_read[0]),
       .rd_en_b(position_read[1]),
       .rd_addr_b(position_index[1]),
-      .rd_data_b(position_exec_row[1]),
+      .rd_data_b(position_exec_read[1]),
       .wr_en(init_busy || position_exec_write_q),
       .wr_addr(init_busy ? sweep_row[POSITION_INDEX_W-1:0] : position_exec_index_q),
       .wr_data(init_busy ? '0 : {exec_tag_new, position_exec_data_q})
@@ -230,5 +236,14 @@ module szp_exposure_ledger
       .wr_addr(init_busy ? sweep_row[POSITION_INDEX_W-1:0] : position_exec_index_q),
       .wr_data(init_busy ? 1'b0 : exec_tag_new)
   );
+
+  // Register the rows before the lanes merge them, so that the macro read mux has a cycle
+  // of its own
+  always_ff @(posedge clk) begin
+    account_order_row  <= account_order_read;
+    account_exec_row   <= account_exec_read;
+    position_order_row <= position_order_read;
+    position_exec_row  <= position_exec_read;
+  end
 
 endmodule

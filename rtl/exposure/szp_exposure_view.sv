@@ -17,7 +17,7 @@ module szp_exposure_view
     input logic lookup_hit,
     input logic [AI_INDEX_W-1:0] lookup_index,
 
-    // Row data at stage 6
+    // Row data at stage 6, read at stage 4
     input logic row_valid,
     input account_order_t account_order_row,
     input account_exec_t account_exec_row,
@@ -29,7 +29,7 @@ module szp_exposure_view
     output view_t   view_check,
     output view_t   view_ledger
 );
-  localparam int unsigned READ_STAGE = 5;
+  localparam int unsigned READ_STAGE = 4;
   localparam int unsigned MERGE_STAGE = 6;
   localparam int unsigned CHECK_STAGE = 8;
 
@@ -99,9 +99,10 @@ module szp_exposure_view
     end
     locate_q[4] <= locate_step(merged, capture[3]);
 
-    // Writes from stage 4 on miss the read, so they are held as values
-    locate_q[5] <= locate_q[4];
-    locate_q[MERGE_STAGE] <= locate_q[READ_STAGE];
+    // Hold the index read at stage 4 until the row merges
+    for (int stage = READ_STAGE + 1; stage <= MERGE_STAGE; stage++) begin
+      locate_q[stage] <= locate_q[stage-1];
+    end
   end
 
   // Events from here on reach the row after the read
@@ -133,10 +134,12 @@ module szp_exposure_view
     view_merged = merged;
   end
 
-  // Hold values from stage 4, then follow every later write
+  // Writes from stage 3 on miss the read, so they are held as values until the merge
   always_ff @(posedge clk) begin
-    view_q[READ_STAGE] <= view_step('0, capture[4]);
-    view_q[MERGE_STAGE] <= view_step(view_q[READ_STAGE], capture[5]);
+    view_q[READ_STAGE] <= view_step('0, capture[READ_STAGE-1]);
+    for (int stage = READ_STAGE + 1; stage <= MERGE_STAGE; stage++) begin
+      view_q[stage] <= view_step(view_q[stage-1], capture[stage-1]);
+    end
     view_q[MERGE_STAGE+1] <= view_step(view_merged, capture[MERGE_STAGE]);
     for (int stage = MERGE_STAGE + 2; stage <= WINDOW; stage++) begin
       view_q[stage] <= view_step(view_q[stage-1], capture[stage-1]);

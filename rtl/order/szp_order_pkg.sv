@@ -241,14 +241,36 @@ package szp_order_pkg;
     return {carry, sum};
   endfunction
 
+  // a - b as a + ~b + 1 with a Kogge-Stone carry tree. The execution lane subtracts from a
+  // reservation that crosses over from the order table in the same stage, so the borrow takes
+  // seven prefix levels instead of rippling across the slices.
   function automatic logic [NOTIONAL_W-1:0] subtract_wide(input logic [NOTIONAL_W-1:0] a,
                                                           input logic [NOTIONAL_W-1:0] b);
-    // The borrow is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [NOTIONAL_W:0] result;
-    /* verilator lint_on UNUSEDSIGNAL */
-    result = add_wide(a, ~b, 1'b1);
-    return result[NOTIONAL_W-1:0];
+    logic [NOTIONAL_W-1:0] propagate;
+    logic [NOTIONAL_W-1:0] group_generate;
+    logic [NOTIONAL_W-1:0] group_propagate;
+    logic [NOTIONAL_W-1:0] difference;
+    propagate = a ^ ~b;
+    group_generate = a & ~b;
+    group_propagate = propagate;
+
+    // Fold the carry-in of one into bit 0
+    group_generate[0] = group_generate[0] | propagate[0];
+
+    // Combine spans of 1, 2, 4 and so on, high bits first so that each level reads the last
+    for (int span = 1; span < int'(NOTIONAL_W); span = span * 2) begin
+      for (int i = int'(NOTIONAL_W) - 1; i >= span; i--) begin
+        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
+        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
+      end
+    end
+
+    // Sum bits with the carry out of the bits below
+    difference[0] = !propagate[0];
+    for (int i = 1; i < int'(NOTIONAL_W); i++) begin
+      difference[i] = propagate[i] ^ group_generate[i-1];
+    end
+    return difference;
   endfunction
 
   // a - b - c in 97 bits, as a + ~b + ~c + 2 through one carry-save level
