@@ -94,6 +94,16 @@ produces its verdict for each of the four combinations of those two accept
 bits, and at L the actual bits select one. That selection, a 4-to-1 multiplexer
 and an AND, is the only one-cycle feedback in the pipeline.
 
+``szp_decision`` merges the seven verdicts of each combination (framing,
+lookup, static, order, exposure, rate and kill) at S+9 into a set of code bits,
+one bit per reject code, and a refusal bit, and registers both. At L the two
+accept bits select a set and its refusal bit, and the lowest code in the set
+becomes the reason. A verdict port therefore meets only a decode and an OR
+before the register, and the accept at L follows a single selected bit. A
+gate cancel is judged by the order verdict alone. The checker flags a refusal
+whose code is not a known reject code, because such a code would leave the set
+empty.
+
 Where an order and an execution report of one slot both change a quantity, the
 quantity is held in two fields, one written by each lane: the order lane
 accumulates reserved notional and the execution lane accumulates released
@@ -199,9 +209,10 @@ half keeps the sign of each price term for this purpose.
 Timing
 ~~~~~~
 
-No adder in the order unit carries across 96 bits. A notional is formed from
-eight 16x16 partial products, which a four-level carry-save tree reduces to two
-vectors, and a sliced adder adds those. Each 32-bit slice is added with a carry
+No adder in the order unit carries across 96 bits, except ``subtract_wide``
+through a prefix tree. A notional is formed from eight 16x16 partial products,
+which a four-level carry-save tree reduces to two vectors, and a sliced adder
+adds those. Each 32-bit slice is added with a carry
 in of zero and of one, and the slice carries select the results. A release, a
 reservation less a product, goes through the same tree with the inverted
 reservation as a ninth addend, because a - p equals ~(~a + p). Notionals are
@@ -211,18 +222,32 @@ the cumulative fill at stage 6, so its stage 7 holds only the subtracts.
 The second release for a request one or two slots ahead starts from that
 request's reservation, which the order table produces at S+7 of the request.
 The execution lane therefore selects it and subtracts in the same stage, a
-sliced 96-bit subtract after a 3-to-1 multiplexer. None of these paths has been
-timed in synthesis on its own yet. The exposure unit's extra work is a 2-to-1
-multiplexer in front of each release term of its stage-8 sums, which are now
-formed for four combinations instead of one.
+96-bit subtract after a 3-to-1 multiplexer. The reservation comes from the
+order table's register, so the unit run gives it only three quarters of the
+period, and ``subtract_wide`` takes the borrow through a seven-level
+Kogge-Stone tree instead of the sliced adder. In the unit run of ``szp_exec``
+(small build, slow corner, after ``repair_design``, before placement) this path
+has 337 ps of slack and no endpoint fails. The least slack, 16 ps, is on the
+execution write at L into ``free_valid``. The exposure unit's extra work is a
+2-to-1 multiplexer in front of each release term of its stage-8 sums, which are
+now formed for four combinations instead of one.
+
+The unit run of ``szp_order_table`` still fails on 311 endpoints. The execution
+write at L reaches ``ctx.matched`` (-458 ps) and ``order_write`` (-53 ps) in the
+same cycle, so both port budgets fall on that path. The forwarded execution
+records reach stage registers of the order lane with -327 ps.
 
 Exposure
 --------
 
 ``szp_exposure`` keeps the account ledger and the positions ledger, each in an
 order half and an execution half with one writer at L. Both lanes read their
-rows at S+5, follow the writes of the slots ahead as they pass L, and form
-their sums at S+8 for the four outcomes of the two slots ahead.
+rows at S+4, follow the writes of the slots ahead as they pass L, and form
+their sums at S+8 for the four outcomes of the two slots ahead. The ledger
+registers the rows at S+5 and the lanes merge them at S+6, so that the macro
+read multiplexer, whose wires grow once the macros are placed, has a cycle to
+itself. A write made at L while the record is at S+3 or later misses the
+read, so the lane holds it as a value until the merge.
 
 Every sum at S+8 is kept in carry-save form. A term enters a queue of 3:2
 compressors as its bits, inverted when it is subtracted, and the +1 of the
@@ -247,8 +272,10 @@ selected at S+8.
 
    * - Stage
      - Longest chain
+   * - S+5
+     - RAM read multiplexer into the row register
    * - S+6
-     - RAM data, forwarding select, six-term compressor queue
+     - Registered row, forwarding select, six-term compressor queue
    * - S+7
      - One 104-bit add
    * - S+8
@@ -260,14 +287,13 @@ selected at S+8.
 
 The unit has been timed on its own with the small build's parameters
 (``make synth-unit-small UNIT=szp_exposure``, slow corner, before placement,
-after ``repair_design``). The worst slack is 268 ps into the order lane's
-checks, 576 ps into the execution lane's sums, 672 ps into the net notional
-and 267 ps on the verdict. Two groups of paths still fail in that run. The
-ledger RAMs' write ports (-9,099 ps) are driven through the ``init_busy``
-select of the write address and data of 1,188 macros, which is a fanout
-problem. ``ai_free_index`` (-85 ps) passes the lookup's write index straight
-to ``szp_hash_update_if``, so the input and output budgets both fall on it. No
-placement has been run.
+after ``repair_design``), on the design before the ledger registered its rows.
+No endpoint fails in that run. The worst slack is 137 ps into the order lane's
+checks (from ``exe_ai_write_valid``, ``exec_delta`` and ``order_ctx``), 436 ps
+into the execution lane's sums, 970 ps into the views and 1,088 ps in the net
+notional, and every other endpoint, the verdict and ``ai_free_index``
+included, has at least 290 ps. The row register has not been timed in
+synthesis yet, and no placement has been run.
 
 Lookup tables
 -------------
@@ -681,6 +707,72 @@ timed per unit.
      - -733 ps
      -
 
+Timing of the verdict paths
+---------------------------
+
+The verdicts of the positions table and the rate unit reach ``szp_decision``
+at S+9. The decision registers them after the decode and OR described under
+Forwarding and the accept selection, so a path from either unit now ends at a
+register about 0.5 ns after the decision's port. The positions table forms the
+removal of a freed pair one cycle before the write, from the tracked location
+of the record at L+1, and registers it, so the free stage no longer starts a
+path into the verdict. It also forms the room left for the order lane from the
+execution lane's lowest free position without encoding it, and compares the
+free count for both outcomes of the execution lane's plan before selecting.
+
+The units were synthesized one at a time with the small build's parameters
+(``make synth-unit-small UNIT=<module>``) and timed at the slow corner before
+placement, with a quarter of the period taken outside the unit on every port.
+A path between two units is met only when both ends fit their share. The table
+gives slack in picoseconds, as mapped and after ``repair_design``. The positions
+table was timed as ``szp_lookup_ai`` on its own. ``szp_rate`` was not changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before, as mapped
+     - After, as mapped
+     - Before, buffered
+     - After, buffered
+   * - ``szp_decision``, verdict ports to the S+9 register
+     - 200.6
+     - 1,472.7
+     - 46.6
+     - 1,415.0
+   * - ``szp_decision``, worst path of the unit
+     - 200.6
+     - 1,197.8
+     - 46.6
+     - 1,171.8
+   * - ``szp_lookup_ai``, capacity verdict port
+     - 356.0
+     - 345.5
+     - 355.4
+     - 325.1
+   * - ``szp_lookup_ai``, execution lane's full flag
+     - 747.6
+     - 830.6
+     - 753.4
+     - 711.0
+   * - ``szp_lookup_ai``, free stage to the capacity verdict
+     - 408.5
+     - (ends at a register, 2,241.5)
+     - 355.4
+     - (ends at a register, 2,182.7)
+   * - ``szp_rate``, S+9 check to the verdict port
+     - 596.4
+     -
+     - 597.1
+     -
+
+The worst path to the capacity verdict now starts at the chain's move register
+in ``szp_cuckoo_core``, and its slack did not change beyond the spread of the
+mapping. Within ``szp_lookup`` the verdict also passes the merge with the COID
+table's verdict. In a run of the whole ``szp_lookup`` unit before these
+changes, the COID table's path to that port had -344 ps after buffering. The
+whole block has not been synthesized with these changes.
+
 Audit and counters
 ------------------
 
@@ -744,11 +836,49 @@ is forwarded when it names the same bank and row. A second read port on every
 bank serves the sweep.
 
 The sweep starts 22 cycles after the kill is seen (Tk+23), when every order
-completed before the boundary has been written. It matches each block of 512
-handles against the target, holds the match vectors, and moves one match per
-session and cycle into that session's eight-entry match buffer, reading the
-next block in the cycle the held one drains. A buffer entry carries the
-handle, generation and account of the order.
+completed before the boundary has been written. Each session keeps its own
+position (the next row to visit), the match bits of the row it holds and that
+row's number. A row read is matched against the target for every session, and
+each session that asked for the row takes its match bits. The read row's
+account and generation fields are kept in one shared register row, and a
+session moves one match a cycle from it into the session's eight-entry match
+buffer while that register holds the session's row. A buffer entry carries the
+handle, generation and account of the order. The lowest match is found in two
+levels, the bank and then the column within it.
+
+The summary has one sweep read port, and a session asks for a row in three
+cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - When
+     - Priority
+   * - Next row
+     - The session holds no matches and has rows left
+     - First
+   * - Held row again, buffer low
+     - The shared register holds another row and the buffer has two entries or fewer
+     - First
+   * - Held row again
+     - The shared register holds another row and the buffer is not full
+     - Only when no first-priority request is present
+
+Among first-priority requests the lowest row is read, and every session that
+wants that row for its next visit shares the read. A session that has fallen
+a few rows behind therefore catches up and then shares the reads of the
+others. When the rows wanted lie eight or more apart, every other cycle reads
+the highest row instead, so a session that resumes far behind after a long
+backlog halves the others' pace but never stops them. A session asks for its
+next row while the previous one is still on its way, and if that row arrives
+while the session still holds matches, the session drops it and asks again.
+
+A held row is read again because other sessions replace the shared register.
+The new read is matched again, and held bits that it no longer shows live are
+dropped, because the order has ended and its handle may already belong to an
+order outside the target. No order of the target can be accepted while its
+sweep runs, so a bit that is still set names the order that was found.
 
 Kills seen while a sweep is waiting or running are collected for the next
 sweep. Global and session targets merge, while one register holds a single
@@ -775,11 +905,11 @@ each other every 6 cycles.
 
 A session is reported as waiting, which sets its ``KILL_STATUS`` bit and holds
 its ``s_ord``, while its match buffer holds an entry, while one of its gate
-cancels holds a credit, and from its first match until the sweep ends. The
-last condition is needed when another session's matches hold a block. The
-session's buffer can then run empty between two of its blocks, and if the
-hold lapsed there, back-to-back client orders would leave no window on
-``m_ord`` for the gate cancels still to be found.
+cancels holds a credit, and from its first match until its own sweep ends. The
+last condition is needed when the session waits for reads between two of its
+rows. Its buffer can then run empty, and if the hold lapsed there,
+back-to-back client orders would leave no window on ``m_ord`` for the gate
+cancels still to be found.
 
 .. list-table::
    :header-rows: 1
@@ -793,7 +923,7 @@ hold lapsed there, back-to-back client orders would leave no window on
    * - ``szp_order_summary``
      - Ownership summary, two halves in 16 banks
    * - ``szp_kill_sweep``
-     - Block reads, matching and the per-session match buffers
+     - Per-session row walk, read arbitration, matching and the match buffers
    * - ``szp_egress_cancel``
      - Per-session gate-cancel queue and pacing
 

@@ -32,7 +32,7 @@ case yet.
      - COID deletes needed a bucket search in a free slot, and at full load the backlog grew until stale entries filled the table.
      - major
      - Each slot position is its own RAM and a location table gives every live key's place, so a delete is one read and one write.
-     - ``coid_churn``, ``coid_churn_50k``, ``lookup_load_large``, ``throughput_20k`` (four sessions at full rate). ``coid_churn_200k`` and ``throughput_200k`` run in ``make test-long``.
+     - ``coid_churn``, ``lookup_load_large``, ``throughput_20k`` (four sessions at full rate). ``coid_churn_50k``, ``coid_churn_200k`` and ``throughput_200k`` run in ``make test-long``.
    * - DR-4
      - A fill for an order cancelled long before arrived after its handle was reused and was dropped as unknown, so it never reached the position.
      - critical
