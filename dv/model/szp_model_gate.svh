@@ -451,7 +451,6 @@ class szp_gate_model;
     int options[$];
     bit is_new = rec.msg_type == TYPE_NEW;
     bit is_cancel = rec.msg_type == TYPE_CANCEL;
-    bit racing;
     int rates[8];
     int rate_reason;
     reasons.delete();
@@ -503,12 +502,9 @@ class szp_gate_model;
       order_reason = REASON_QTY_BELOW_FILLED;
     end
 
-    // A gate cancel may have reached L first
-    racing = order_reason inside {REASON_NONE, REASON_REPLACE_PENDING, REASON_QTY_BELOW_FILLED} &&
-        !is_new && kill.gate_cancel_possible(target, txn.slot);
+    // Cancels take no further check
     if (is_cancel) begin
       reasons.push_back(order_reason);
-      if (racing) reasons.push_back(REASON_CANCEL_PENDING);
       return;
     end
 
@@ -530,7 +526,6 @@ class szp_gate_model;
         else add_unique(reasons, late_reason(txn, target, options[k]));
       end
     end
-    if (racing) add_unique(reasons, REASON_CANCEL_PENDING);
   endfunction
 
   // Exposure and capacity, which depend only on the ledgers
@@ -612,7 +607,6 @@ class szp_gate_model;
     if (reason != REASON_NONE) begin
       rejected_count++;
       if (txn.frame_reason != REASON_NONE || rec.msg_type == TYPE_NEW) return null;
-      if (reason == REASON_CANCEL_PENDING) kill.consume(live_order(txn.session, rec.coid), txn.slot);
       return live_order(txn.session, rec.coid);
     end
     accepted_count++;
@@ -653,7 +647,7 @@ class szp_gate_model;
         order = live_order(txn.session, rec.coid);
         order.cancel_pending = 1;
         order.cancel_slot = txn.slot;
-        kill.order_touched(order);
+        kill.order_cancelled(order);
       end
       default: begin
         order = live_order(txn.session, rec.coid);
@@ -701,7 +695,7 @@ class szp_gate_model;
     free_handles.push_back(order.handle);
     free_slots.push_back(slot);
     live_count--;
-    kill.order_touched(order);
+    kill.order_closed(order);
   endfunction
 
   // Find or allocate a positions entry, or null when none is free

@@ -2,6 +2,7 @@
 
 typedef class szp_gate_model;
 typedef class szp_model_order;
+typedef class szp_kill_candidate;
 
 typedef enum int {
   KILL_GLOBAL,
@@ -27,6 +28,10 @@ class szp_kill_event;
   bit taken[MAX_SESSIONS];
   bit overlapped;
 
+  // Orders found live at the boundary in ascending handle order, and how far the sweep has passed
+  szp_kill_candidate found_list[MAX_SESSIONS][$];
+  int passed[MAX_SESSIONS];
+
   function string describe();
     string name;
     string action = "kill";
@@ -48,13 +53,15 @@ class szp_kill_candidate;
   int session;
   bit sent;
   bit excused;
-  bit consumed;
+  bit closed;
 endclass
 
-// A gate cancel seen on m_ord, placed in the serialization order
+// A gate cancel seen on m_ord, placed in the serialization order once its audit record names its
+// slot
 class szp_gate_cancel_txn extends szp_txn;
   longint first_beat;
   longint last_beat;
+  bit placed;
 
   function new(int session, int id);
     super.new(KIND_GATE_CANCEL, session, id);
@@ -82,10 +89,18 @@ class szp_kill_model;
   // Orders live at a boundary, by handle
   szp_kill_candidate candidates[int][$];
   int candidate_count;
+  int open_count;
   int cancels_seen;
   int cancels_dropped;
   int next_id;
   int next_txn;
+
+  // Records by type that reach L while a gate cancel of their order is due, and after it was
+  // applied while the order is still live
+  int due_reports[int];
+  int answered_reports[int];
+  int due_requests[int];
+  int answered_requests[int];
   longint last_first_beat[MAX_SESSIONS];
 
   function new(szp_gate_model model, int num_sessions, int num_accounts);
@@ -109,7 +124,12 @@ class szp_kill_model;
     global_events.delete();
     account_events.delete();
     candidates.delete();
+    due_reports.delete();
+    answered_reports.delete();
+    due_requests.delete();
+    answered_requests.delete();
     candidate_count = 0;
+    open_count = 0;
     cancels_seen = 0;
     cancels_dropped = 0;
   endfunction
@@ -167,6 +187,7 @@ class szp_kill_model;
       kill.first_beat[session] = -1;
       kill.last_beat[session] = -1;
       kill.found[session] = 0;
+      kill.passed[session] = 0;
       kill.taken[session] = !on || session >= num_sessions ||
           (target == KILL_SESSION && session != value);
     end
@@ -198,7 +219,7 @@ class szp_kill_model;
     foreach (candidates[handle]) begin
       foreach (candidates[handle][k]) begin
         szp_kill_candidate candidate = candidates[handle][k];
-        if (candidate.kill == kill && !candidate.sent && !candidate.consumed && !candidate.excused)
+        if (candidate.kill == kill && !candidate.sent && !candidate.excused)
           return 1;
       end
     end
@@ -261,7 +282,9 @@ class szp_kill_model;
       candidate.generation = order.generation;
       candidate.session = session;
       candidate.excused = order.cancel_pending;
+      open_count++;
       candidates[handle].push_back(candidate);
+      kill.found_list[session].push_back(candidate);
       kill.found[session]++;
       candidate_count++;
     end
@@ -271,65 +294,92 @@ class szp_kill_model;
     end
   endfunction
 
-  // The candidate a gate cancel or a racing record stands for, oldest kill first
-  function szp_kill_candidate open_candidate(int handle, int generation);
-    if (!candidates.exists(handle)) return null;
-    foreach (candidates[handle][k]) begin
-      szp_kill_candidate candidate = candidates[handle][k];
-      if (candidate.generation == generation && !candidate.sent && !candidate.consumed &&
-          !candidate.excused) begin
-        return candidate;
+  // Whether a gate cancel the model has not applied can still come: a kill not yet taken on some
+  // session, or an order found live at a boundary that has neither had its gate cancel nor ended.
+  // A cancel pending does not rule one out, because a cancel reject before its L brings it back.
+  function bit cancels_possible();
+    if (open_count > 0) return 1;
+    foreach (events[k]) begin
+      if (!events[k].on) continue;
+      for (int session = 0; session < num_sessions; session++) begin
+        if (!events[k].taken[session]) return 1;
       end
     end
-    return null;
+    return 0;
   endfunction
 
-  // A record in this slot may meet a gate cancel that reached L before it
-  function bit gate_cancel_possible(szp_model_order order, longint slot);
-    szp_kill_candidate candidate;
-    if (order == null || order.cancel_pending) return 0;
-    candidate = open_candidate(order.handle, order.generation);
-    return candidate != null && slot > candidate.kill.write_cycle + 23;
+  function void close(szp_kill_candidate candidate);
+    if (candidate.closed) return;
+    candidate.closed = 1;
+    open_count--;
   endfunction
 
-  // A client record saw CANCEL_PENDING where the model had none, so the gate cancel came first
-  function void consume(szp_model_order order, longint slot);
-    szp_kill_candidate candidate;
-    if (order == null || order.cancel_pending) return;
-    candidate = open_candidate(order.handle, order.generation);
-    if (candidate == null) begin
-      model.error($sformatf(
-                  "handle %0d: CANCEL_PENDING with no cancel pending and no gate cancel due",
-                  order.handle));
-      return;
-    end
-    candidate.consumed = 1;
-    order.cancel_pending = 1;
-    order.cancel_slot = slot - 1;
-  endfunction
-
-  // A client cancel accepted or the order closed, so its gate cancel may be dropped
-  function void order_touched(szp_model_order order);
+  // A client cancel was accepted, so the gate cancel is dropped unless the venue refuses that
+  // cancel before the gate cancel reaches L
+  function void order_cancelled(szp_model_order order);
     if (!candidates.exists(order.handle)) return;
     foreach (candidates[order.handle][k]) begin
       szp_kill_candidate candidate = candidates[order.handle][k];
-      if (candidate.generation == order.generation && !candidate.sent && !candidate.consumed &&
-          !candidate.excused) begin
+      if (candidate.generation == order.generation && !candidate.sent && !candidate.excused) begin
         candidate.excused = 1;
         cancels_dropped++;
       end
     end
   endfunction
 
-  // A gate cancel on m_ord, placed in the latest slot of its session that can precede it
+  // The order ended, so no gate cancel can follow
+  function void order_closed(szp_model_order order);
+    order_cancelled(order);
+    if (!candidates.exists(order.handle)) return;
+    foreach (candidates[order.handle][k]) begin
+      if (candidates[order.handle][k].generation == order.generation) begin
+        close(candidates[order.handle][k]);
+      end
+    end
+  endfunction
+
+  // Count a report or client record of an order that a kill found live
+  function void note_race(szp_model_order order, logic [7:0] msg_type, bit request);
+    bit due = 0;
+    bit answered = 0;
+    if (order == null || !order.live || !candidates.exists(order.handle)) return;
+    foreach (candidates[order.handle][k]) begin
+      szp_kill_candidate candidate = candidates[order.handle][k];
+      if (candidate.generation != order.generation) continue;
+      if (candidate.sent) answered = 1;
+      else if (!candidate.closed) due = 1;
+    end
+    if (due && request) due_requests[msg_type]++;
+    else if (due) due_reports[msg_type]++;
+    else if (answered && request) answered_requests[msg_type]++;
+    else if (answered) answered_reports[msg_type]++;
+  endfunction
+
+  function string race_summary();
+    string text = "";
+    foreach (due_reports[kind]) begin
+      text = {text, $sformatf(" report %02h due %0d", kind, due_reports[kind])};
+    end
+    foreach (answered_reports[kind]) begin
+      text = {text, $sformatf(" report %02h after %0d", kind, answered_reports[kind])};
+    end
+    foreach (due_requests[kind]) begin
+      text = {text, $sformatf(" request %02h due %0d", kind, due_requests[kind])};
+    end
+    foreach (answered_requests[kind]) begin
+      text = {text, $sformatf(" request %02h after %0d", kind, answered_requests[kind])};
+    end
+    return text;
+  endfunction
+
+  // A gate cancel on m_ord. The scoreboard gives it its slot from its audit record.
   function szp_gate_cancel_txn observed(int session, logic [RECORD_W-1:0] image, longint first,
                                         longint last);
     szp_gate_cancel_txn txn = new(session, next_txn++);
-    longint slot = first - 2;
-    while (slot % num_sessions != session) slot--;
     txn.image = image;
-    txn.slot = slot;
-    txn.done_cycle = slot - 1;
+    txn.slot = -1;
+    txn.done_cycle = -1;
+    txn.placed = 0;
     txn.first_beat = first;
     txn.last_beat = last;
     txn.decided = 1;
@@ -347,7 +397,17 @@ class szp_kill_model;
     szp_kill_event kill;
     int session = txn.session;
     cancels_seen++;
+
+    // Oldest kill that found the order and whose gate cancels on the session have not yet passed
+    // its handle, because one sweep sends in ascending handle order
     if (candidates.exists(out.handle)) begin
+      foreach (candidates[out.handle][k]) begin
+        szp_kill_candidate item = candidates[out.handle][k];
+        if (item.generation == out.generation && !item.sent && !item.closed && candidate == null &&
+            item.kill.last_handle[session] < int'(out.handle)) begin
+          candidate = item;
+        end
+      end
       foreach (candidates[out.handle][k]) begin
         szp_kill_candidate item = candidates[out.handle][k];
         if (item.generation == out.generation && !item.sent && candidate == null) candidate = item;
@@ -360,13 +420,21 @@ class szp_kill_model;
       return out;
     end
     kill = candidate.kill;
+    close(candidate);
     candidate.sent = 1;
+
+    // Orders of the same sweep on lower handles that got none can get none any more
+    while (kill.passed[session] < kill.found_list[session].size() &&
+           kill.found_list[session][kill.passed[session]].handle <= int'(out.handle)) begin
+      close(kill.found_list[session][kill.passed[session]]);
+      kill.passed[session]++;
+    end
 
     // Later kills that found the same order see it cancel pending and drop theirs
     foreach (candidates[out.handle][k]) begin
       szp_kill_candidate item = candidates[out.handle][k];
       if (item != candidate && item.generation == out.generation && !item.sent &&
-          !item.consumed && !item.excused) begin
+          !item.excused) begin
         item.excused = 1;
         cancels_dropped++;
       end
@@ -377,9 +445,7 @@ class szp_kill_model;
     end
 
     // Order state at L
-    if (candidate.consumed) begin
-      // The model already applied it when a client record saw CANCEL_PENDING
-    end else if (order == null || !order.live || order.generation != int'(out.generation)) begin
+    if (order == null || !order.live || order.generation != int'(out.generation)) begin
       model.error($sformatf("gate cancel for handle %0d generation %0d, which is not live at L",
                             out.handle, out.generation));
     end else if (order.cancel_pending) begin
@@ -420,9 +486,12 @@ class szp_kill_model;
       model.error($sformatf("gate cancel for handle %0d after handle %0d in the same sweep",
                             out.handle, kill.last_handle[session]));
     end
-    if (txn.first_beat <= kill.write_cycle + 23 + LEDGER_STAGE) begin
-      model.error($sformatf("gate cancel for handle %0d starts at Tk+%0d, before its sweep can reach L",
-                            out.handle, txn.first_beat - kill.write_cycle));
+    if (txn.slot <= kill.write_cycle + 23) begin
+      model.error($sformatf(
+                  "gate cancel for handle %0d in slot Tk+%0d, before its sweep starts",
+                  out.handle,
+                  txn.slot - kill.write_cycle
+                  ));
     end
     kill.sent[session]++;
     kill.last_handle[session] = int'(out.handle);
@@ -466,7 +535,7 @@ class szp_kill_model;
     foreach (candidates[handle]) begin
       foreach (candidates[handle][k]) begin
         szp_kill_candidate candidate = candidates[handle][k];
-        if (candidate.sent || candidate.excused || candidate.consumed) continue;
+        if (candidate.sent || candidate.excused) continue;
         count++;
         if (report && count <= 10) begin
           model.error($sformatf(

@@ -39,6 +39,15 @@ class szp_tb_audit_monitor;
   audit_rec_t gate_seen[MAX_SESSIONS][$];
   szp_tb_audit_gate_cancel gate_expected[MAX_SESSIONS][$];
 
+  // Gate cancel records that have not yet given their slot to a gate cancel seen on m_ord
+  audit_rec_t gate_unplaced[MAX_SESSIONS][$];
+
+  // Slot of the latest record taken off m_aud, and the last cycle in which m_aud was ready with
+  // nothing to send
+  longint horizon;
+  longint last_empty;
+  virtual szp_tb_misc_if misc;
+
   // Slot of the last record in stream order, and whether it was an order or gate cancel record
   longint last_slot;
   bit last_slot_closed;
@@ -80,6 +89,7 @@ class szp_tb_audit_monitor;
       open += gate_seen[session].size() + gate_expected[session].size();
       gate_seen[session].delete();
       gate_expected[session].delete();
+      gate_unplaced[session].delete();
     end
     if (open > 0 && lost_at_reset_allowed) begin
       lost_at_reset += open;
@@ -101,6 +111,8 @@ class szp_tb_audit_monitor;
     last_commit_slot = -1;
     last_slot = -1;
     last_slot_closed = 0;
+    horizon = -1;
+    last_empty = -1;
   endfunction
 
   function longint timestamp_of(longint cycle);
@@ -218,15 +230,41 @@ class szp_tb_audit_monitor;
     return occupancy;
   endfunction
 
-  // Split beats into records and compare them with the expected ones
-  function void step(longint cycle);
+  // Split beats into records and note how far the stream has come
+  function void absorb(longint cycle);
+    if (misc != null && misc.audit_tready && !misc.audit_tvalid) last_empty = cycle;
     while (beats.size() > 0) begin
       szp_tb_audit_beat beat = beats.pop_front();
       check_beat(beat);
-      seen.push_back(audit_rec_t'(beat.data[AUDIT_RECORD_W-1:0]));
+      take_record(audit_rec_t'(beat.data[AUDIT_RECORD_W-1:0]), beat.cycle);
       if (beat.keep[AUDIT_BEAT_W/8-1])
-        seen.push_back(audit_rec_t'(beat.data[AUDIT_BEAT_W-1-:AUDIT_RECORD_W]));
+        take_record(audit_rec_t'(beat.data[AUDIT_BEAT_W-1-:AUDIT_RECORD_W]), beat.cycle);
     end
+  endfunction
+
+  function void take_record(audit_rec_t rec, longint cycle);
+    seen.push_back(rec);
+    if (rec.kind == AUDIT_COMMIT) return;
+    horizon = full_cycle(rec.slot, cycle);
+    if (rec.kind == AUDIT_GATE_CANCEL && int'(rec.session) < num_sessions)
+      gate_unplaced[rec.session].push_back(rec);
+  endfunction
+
+  // Every gate cancel of a slot before this one has its record taken
+  function bit passed(longint slot);
+    return horizon >= slot;
+  endfunction
+
+  // Whole cycle number of a 32-bit slot field, taken no later than a cycle
+  static function longint full_cycle(logic [31:0] slot, longint cycle);
+    longint value = (cycle & ~longint'(32'hFFFF_FFFF)) | longint'(slot);
+    if (value > cycle) value -= longint'(1) << 32;
+    return value;
+  endfunction
+
+  // Compare records with the expected ones
+  function void step(longint cycle);
+    absorb(cycle);
     while (seen.size() > 0) begin
       audit_rec_t rec = seen[0];
       if (rec.kind inside {AUDIT_ACCEPT, AUDIT_REJECT, AUDIT_EXEC_FLAGGED} && expected.size() == 0)

@@ -54,9 +54,22 @@ class szp_tb_scoreboard;
   localparam int COUNT_FILLS = 11;
   localparam int COUNT_FLAGGED = 12;
 
-  // Cycles a record waits past its slot, so that a gate cancel seen on m_ord can still be placed
-  // ahead of it
+  // Cycles a record waits at least past its slot
   int hold;
+
+  // A gate cancel record is assumed to be written to the audit FIFO within this many cycles of
+  // its L, because the specification gives no cycle for the write. A record later than that is
+  // reported when it cannot be placed any more.
+  localparam longint AUDIT_WRITE_MARGIN = 32;
+
+  // Gate cancels seen on m_ord that wait for the slot of their audit record
+  szp_gate_cancel_txn unplaced[MAX_SESSIONS][$];
+  longint last_gate_slot[MAX_SESSIONS];
+  longint applied_key;
+  int gate_cancels_placed;
+
+  // Slots that carried an order record, by session
+  bit order_slots[MAX_SESSIONS][longint];
 
   // Per-account counters as the model decided, by account and word
   int unsigned account_counts[int][COUNTER_WORDS];
@@ -87,14 +100,19 @@ class szp_tb_scoreboard;
     for (int session = 0; session < MAX_SESSIONS; session++) begin
       waiting[session].delete();
       last_out[session] = -1000;
+      unplaced[session].delete();
+      order_slots[session].delete();
+      last_gate_slot[session] = -1;
     end
+    applied_key = -1;
     model.reset();
   endfunction
 
   function bit busy();
     if (serial.size() != 0) return 1;
     for (int session = 0; session < MAX_SESSIONS; session++) begin
-      if (waiting[session].size() != 0) return 1;
+      if (waiting[session].size() != 0 || unplaced[session].size() != 0) return 1;
+      if (audit != null && audit.gate_unplaced[session].size() != 0) return 1;
     end
     return 0;
   endfunction
@@ -116,13 +134,23 @@ class szp_tb_scoreboard;
     txn.epoch = model.epoch_at(txn.done_cycle);
     txn.slot = model.slot_of(txn.done_cycle, txn.session);
     if (audit != null) audit.note_input(txn);
-    if (txn.kind == KIND_ORDER) waiting[txn.session].push_back(txn);
+    if (txn.kind == KIND_ORDER) begin
+      waiting[txn.session].push_back(txn);
+      order_slots[txn.session][txn.slot] = 1;
+    end
     insert_serial(txn);
   endfunction
 
+  // A gate cancel from m_ord waits for its audit record before it takes its place
   function void insert_serial(szp_txn txn);
-    longint key = serial_key(txn);
+    szp_gate_cancel_txn gate_cancel;
+    longint key;
     int position = serial.size();
+    if ($cast(gate_cancel, txn) && !gate_cancel.placed) begin
+      unplaced[txn.session].push_back(gate_cancel);
+      return;
+    end
+    key = serial_key(txn);
     while (position > 0 && serial_key(serial[position-1]) > key) position--;
     serial.insert(position, txn);
   endfunction
@@ -217,13 +245,20 @@ class szp_tb_scoreboard;
   // Apply every record whose turn has come
   function void step(longint cycle);
     szp_gate_cancel_txn gate_cancel;
+    if (audit != null) begin
+      audit.absorb(cycle);
+      place_gate_cancels(cycle);
+    end
+    if (cycle % 16384 == 0) forget_order_slots(cycle - 65536);
     if (model.kill.armed()) model.kill.settle(cycle, serial);
     while (serial.size() > 0) begin
       szp_txn head = serial[0];
       if (head.slot + hold > cycle) break;
       if (head.kind == KIND_ORDER && !head.decided) break;
+      if (!gate_cancels_known(head.slot)) break;
       if (model.kill.armed()) model.kill.settle(cycle, serial);
       void'(serial.pop_front());
+      applied_key = serial_key(head);
       if (head.kind == KIND_ORDER) process_order(head);
       else if ($cast(gate_cancel, head)) apply_gate_cancel(gate_cancel);
       else process_report(head);
@@ -235,13 +270,112 @@ class szp_tb_scoreboard;
     end
   endfunction
 
+  // Whether every gate cancel of an earlier slot is in the serialization order. Its audit record
+  // must have been taken off m_aud, so a stalled m_aud holds the scoreboard back.
+  function bit gate_cancels_known(longint slot);
+    if (!model.kill.armed() || audit == null) return 1;
+    for (int session = 0; session < num_sessions; session++) begin
+      if (audit.gate_unplaced[session].size() != 0 && audit_slot(
+              audit.gate_unplaced[session][0]
+          ) < slot) begin
+        return 0;
+      end
+    end
+    if (audit.passed(slot)) return 1;
+    if (audit.last_empty >= slot + LEDGER_STAGE + AUDIT_WRITE_MARGIN) return 1;
+    for (int session = 0; session < num_sessions; session++) begin
+      if (unplaced[session].size() != 0) return 0;
+    end
+    return !model.kill.cancels_possible();
+  endfunction
+
+  function longint audit_slot(audit_rec_t rec);
+    return szp_tb_audit_monitor::full_cycle(rec.slot, audit.horizon);
+  endfunction
+
+  // Pair the gate cancels of each session on m_ord with their audit records, in order, and put
+  // each in the slot its record names. The specification leaves that slot free within its rules,
+  // so the design's choice is taken here only after these checks and those of the audit monitor
+  // and the kill model: a slot of the session that carried no order record, in slot order, L
+  // before the first beat on m_ord, after the sweep started and before the deadline.
+  function void place_gate_cancels(longint cycle);
+    for (int session = 0; session < num_sessions; session++) begin
+      while (unplaced[session].size() > 0 && audit.gate_unplaced[session].size() > 0) begin
+        szp_gate_cancel_txn txn = unplaced[session].pop_front();
+        audit_rec_t rec = audit.gate_unplaced[session].pop_front();
+        longint slot = audit_slot(rec);
+        order_rec_t out = txn.order();
+        txn.slot = slot;
+        txn.done_cycle = slot - 1;
+        txn.placed = 1;
+        gate_cancels_placed++;
+        if (rec.handle != out.handle || rec.generation != out.generation) begin
+          szp_tb_log::error($sformatf(
+                            "session %0d: gate cancel for handle %0d generation %0d at cycle %0d pairs with the audit record %0d of handle %0d generation %0d",
+                            session,
+                            out.handle,
+                            out.generation,
+                            txn.first_beat,
+                            rec.audit_sequence,
+                            rec.handle,
+                            rec.generation
+                            ));
+        end
+        if (order_slots[session].exists(slot)) begin
+          szp_tb_log::error($sformatf(
+                            "session %0d: gate cancel for handle %0d in slot %0d, which carries an order record",
+                            session,
+                            out.handle,
+                            slot
+                            ));
+        end
+        if (slot <= last_gate_slot[session]) begin
+          szp_tb_log::error($sformatf(
+                            "session %0d: gate cancel for handle %0d in slot %0d after one in slot %0d",
+                            session,
+                            out.handle,
+                            slot,
+                            last_gate_slot[session]
+                            ));
+        end
+        if (serial_key(txn) < applied_key) begin
+          szp_tb_log::error($sformatf(
+                            "session %0d: audit record of the gate cancel for handle %0d in slot %0d arrived at cycle %0d, after later records were applied",
+                            session,
+                            out.handle,
+                            slot,
+                            cycle
+                            ));
+        end
+        last_gate_slot[session] = slot;
+        insert_serial(txn);
+      end
+    end
+  endfunction
+
+  function void forget_order_slots(longint oldest);
+    for (int session = 0; session < num_sessions; session++) begin
+      longint slot;
+      while (order_slots[session].first(slot) && slot < oldest) order_slots[session].delete(slot);
+    end
+  endfunction
+
   function void apply_gate_cancel(szp_gate_cancel_txn txn);
     order_rec_t fields = model.kill.apply(txn);
     if (audit != null) audit.expect_gate_cancel(txn, fields, txn.first_beat);
   endfunction
 
   function void process_report(szp_txn txn);
-    szp_exec_result result = model.apply_exec(txn);
+    szp_exec_result result;
+    exec_rec_t report = txn.exec();
+    if (model.kill.armed() && txn.frame_reason == REASON_NONE && model.orders.exists(
+            report.handle
+        )) begin
+      szp_model_order order = model.orders[report.handle];
+      if (order.generation == int'(report.generation))
+        model.kill.note_race(order, report.msg_type, 0);
+    end
+    result = model.apply_exec(txn);
     reports_done++;
     count_report(txn, result.anomaly);
     if (audit != null) audit.expect_report(txn, result.anomaly, model.epoch_at(txn.slot + 10));
@@ -322,6 +456,7 @@ class szp_tb_scoreboard;
           $sformatf("%s: decision fields differ: %s", txn.describe(), field_diff(expected, out)));
     end
     if (audit != null) audit.expect_decision(txn, expected, txn.on_reject_port);
+    if (model.kill.armed() && !is_new) model.kill.note_race(target, in.msg_type, 1);
     count_order(in.account, applied, txn.slot);
     void'(model.apply_order(txn, applied));
   endfunction

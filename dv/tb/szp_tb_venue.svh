@@ -237,6 +237,29 @@ class szp_tb_venue;
     end
   endfunction
 
+  // Give some open orders of an account (or of every account when negative) a fill, a partial
+  // fill, a reject or an unsolicited cancel at a random cycle of a window
+  function int answer_within(int account, longint from, longint span, int percent);
+    int count = 0;
+    foreach (book[key]) begin
+      szp_tb_venue_order order = book[key];
+      venue_action_e kind;
+      if (order.done || (account >= 0 && order.account != account)) continue;
+      if ($urandom_range(99) >= percent) continue;
+      case ($urandom_range(
+          4
+      ))
+        0, 1: kind = VENUE_FILL;
+        2: kind = VENUE_FILL_ALL;
+        3: kind = VENUE_REJECT;
+        default: kind = VENUE_UNSOLICITED_CANCEL;
+      endcase
+      schedule(kind, order, from + longint'($urandom_range(int'(span))));
+      count++;
+    end
+    return count;
+  endfunction
+
   // Drop finished orders that no late fill will need
   function void prune(longint cycle);
     int stale[$];

@@ -158,6 +158,11 @@ class szp_test_catalog;
         szp_test_gate_cancel_replace_race test = new(env);
         return test;
       end
+      "kill_live_venue", "kill_account_live", "random_kill_live": begin
+        szp_test_kill_live test = new(env, scenario == "kill_live_venue" ? 0 :
+                                      scenario == "kill_account_live" ? 1 : 2);
+        return test;
+      end
       "random_kill_mix": begin
         szp_test_random_kill_mix test = new(env);
         return test;

@@ -20,6 +20,7 @@ virtual class szp_test_kill_base extends szp_test;
   // Start the link watcher, the hold allowance and the s_ord beat log
   task kill_setup();
     env.board.hold = 8;
+    env.board.audit.misc = env.misc;
     fork
       watch_links();
       watch_orders();
@@ -881,6 +882,223 @@ class szp_test_kill_disconnect extends szp_test_kill_base;
         expect_open(session, 2, "order after the release");
       end
     end
+    finish_kill_checks();
+  endtask
+endclass
+
+// Kills while the venue answers the targeted orders and the clients keep cancelling and replacing
+class szp_test_kill_live extends szp_test_kill_base;
+  localparam int LIVE_MIXED = 0;
+  localparam int LIVE_ACCOUNT = 1;
+  localparam int LIVE_RANDOM = 2;
+
+  int mode;
+  int kills;
+  int answers;
+  int racers;
+  bit stop;
+
+  function new(szp_tb_env env, int mode);
+    super.new(env);
+    this.mode = mode;
+  endfunction
+
+  // Venue answers spread over a few thousand cycles, so that many land inside kill windows
+  function void live_venues(int delay_max);
+    for (int session = 0; session < env.num_sessions; session++) begin
+      env.venues[session].delay_min = 4;
+      env.venues[session].delay_max = delay_max;
+      env.venues[session].fill_percent = 60;
+      env.venues[session].partial_percent = 60;
+      env.venues[session].reject_percent = 8;
+      env.venues[session].unsolicited_percent = 10;
+      env.venues[session].cancel_reject_percent = 20;
+      env.venues[session].replace_reject_percent = 20;
+      env.venues[session].late_fill_percent = 5;
+      env.venues[session].overfill_percent = 1;
+      env.clients[session].cancel_percent = 12;
+      env.clients[session].replace_percent = 12;
+    end
+  endfunction
+
+  // Clients send at a random pace until stopped, and the s_ord hold queues what they send
+  task run_clients(int sessions, int pause_max);
+    while (!stop) begin
+      for (int session = 0; session < sessions; session++) begin
+        if (env.order_drivers[session].queue.size() < 2)
+          env.clients[session].send(env.clients[session].random_record());
+      end
+      env.wait_cycles(1 + int'($urandom_range(pause_max)));
+    end
+  endtask
+
+  // Cancels and replaces of the target's live orders, queued so that the first complete around
+  // the boundary and the rest once the hold ends
+  function void queue_racers(int sessions, int account, int count);
+    for (int session = 0; session < sessions; session++) begin
+      int queued = 0;
+      foreach (env.clients[session].sent[k]) begin
+        szp_tb_sent_order item = env.clients[session].sent[env.clients[session].sent.size()-1-k];
+        szp_model_order order = env.model.live_order(session, item.coid);
+        order_rec_t rec;
+        if (queued >= count) break;
+        if (order == null || (account >= 0 && order.account != account)) continue;
+        if ($urandom_range(1) == 0) rec = env.clients[session].cancel_of(item);
+        else
+          rec = env.clients[session].replace_of(
+              item, item.quantity + 5, env.clients[session].random_price()
+          );
+        env.clients[session].send(rec);
+        queued++;
+      end
+      racers += queued;
+    end
+  endfunction
+
+  // Venue answers for the target's open orders during the window of its gate cancels
+  function void schedule_answers(int account, longint from, longint span);
+    for (int session = 0; session < env.num_sessions; session++) begin
+      answers += env.venues[session].answer_within(account, from, span, 40);
+    end
+  endfunction
+
+  // One kill with its racing records, then its release
+  task kill_round(int sessions, kill_target_e target, int session, int account, bit disconnect);
+    logic [31:0] mask = '0;
+    longint last;
+    szp_kill_event kill;
+    int live = env.model.live_count;
+    wait_kill_idle();
+    for (int index = 0; index < env.num_sessions; index++)
+      mask[index] = env.model.kill.session_on[index];
+    queue_racers(sessions, target == KILL_ACCOUNT ? account : -1, 3);
+    schedule_answers(target == KILL_ACCOUNT ? account : -1, env.cycle + 30, 20 + live * 8);
+    if (disconnect) begin
+      step($sformatf("link_up of session %0d falls with %0d orders live", session, live));
+      session_control(session, 1);
+      set_link(session, 0);
+      env.wait_cycles(2);
+    end else begin
+      case (target)
+        KILL_GLOBAL: begin
+          step($sformatf("global kill with %0d orders live", live));
+          kill_global(1, 0, 1);
+        end
+        KILL_SESSION: begin
+          step($sformatf("kill session %0d with %0d orders live", session, live));
+          kill_sessions(mask | (32'(1) << session), 0, 1);
+        end
+        default: begin
+          step($sformatf("kill account %0d with %0d orders live", account, live));
+          kill_account(account, 1);
+        end
+      endcase
+    end
+    kill = last_kill();
+    kills++;
+
+    // A second account kill once the first sweep has started, so two kills share the window
+    if (target == KILL_ACCOUNT && kill != null && $urandom_range(2) == 0) begin
+      int other = (account + 1 + int'($urandom_range(6))) % 16;
+      env.wait_until(kill.write_cycle + 60);
+      step($sformatf("kill account %0d as well", other));
+      env.write(REG_KILL_ACCOUNT, 32'(other));
+      kill_account(other, 1, 0, 1);
+      kills++;
+      wait_kill_done();
+      report_kill(last_kill(), "second account kill", last);
+      kill_account(other, 0);
+    end else begin
+      wait_kill_done();
+    end
+    report_kill(kill, kill == null ? "kill" : kill.describe(), last);
+    env.wait_cycles(int'($urandom_range(400)));
+
+    // Release
+    if (disconnect) begin
+      set_link(session, 1);
+      env.wait_cycles(4);
+      session_control(session, 0);
+    end
+    for (int index = 0; index < env.num_sessions; index++)
+      mask[index] = env.model.kill.session_on[index];
+    case (target)
+      KILL_GLOBAL: kill_global(0);
+      KILL_SESSION: kill_sessions(mask & ~(32'(1) << session));
+      default: kill_account(account, 0);
+    endcase
+    step("released");
+  endtask
+
+  // Records that met a gate cancel still due, or one already applied
+  task report_races();
+    szp_kill_model kill_model = env.model.kill;
+    step($sformatf("%0d kills, %0d racing client records, %0d venue answers in kill windows",
+                   kills, racers, answers));
+    step($sformatf("records meeting a due or applied gate cancel:%s", kill_model.race_summary()));
+    expect_reached(kill_model.cancels_seen > 0, "gate cancels sent");
+    expect_reached(kill_model.due_reports.exists(EXEC_PARTIAL_FILL) ||
+                   kill_model.due_reports.exists(EXEC_FILL),
+                   "a fill while its gate cancel was due");
+    expect_reached(kill_model.due_reports.exists(EXEC_REJECTED) ||
+                   kill_model.due_reports.exists(EXEC_CANCELLED),
+                   "a venue reject or cancel while its gate cancel was due");
+    expect_reached(kill_model.answered_reports.exists(EXEC_PARTIAL_FILL) ||
+                   kill_model.answered_reports.exists(EXEC_FILL), "a fill after its gate cancel");
+    expect_reached(kill_model.answered_reports.exists(EXEC_CANCEL_REJECTED),
+                   "a cancel reject after a gate cancel");
+    expect_reached(kill_model.answered_requests.exists(TYPE_CANCEL),
+                   "a client cancel after a gate cancel");
+  endtask
+
+  task run();
+    int rounds = 6;
+    int delay_max = 3000;
+    int pause_max = 12;
+    int sessions = env.active_sessions;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("venue_delay=%d", delay_max));
+    void'($value$plusargs("pause=%d", pause_max));
+    bring_up(16, 16);
+    kill_setup();
+    live_venues(delay_max);
+    for (int session = 0; session < env.num_sessions; session++)
+      if (session != 0) cancel_gap(session, 6 + 3 * session);
+
+    step($sformatf("clients on %0d sessions, venue answers within %0d cycles", sessions,
+                   delay_max));
+    stop = 0;
+    fork
+      run_clients(sessions, pause_max);
+    join_none
+    env.wait_cycles(2000);
+
+    for (int round = 0; round < rounds; round++) begin
+      int session = int'($urandom_range(sessions - 1));
+      int account = int'($urandom_range(15));
+      kill_target_e target;
+      bit disconnect = 0;
+      case (mode)
+        LIVE_ACCOUNT: target = KILL_ACCOUNT;
+        LIVE_MIXED: begin
+          target = kill_target_e'(round % 3);
+          disconnect = round % 4 == 3;
+          if (disconnect) target = KILL_SESSION;
+        end
+        default: begin
+          int choice = int'($urandom_range(9));
+          target = choice < 5 ? KILL_ACCOUNT : choice < 8 ? KILL_SESSION : KILL_GLOBAL;
+          disconnect = choice == 7;
+        end
+      endcase
+      kill_round(sessions, target, session, account, disconnect);
+      env.wait_cycles(300 + int'($urandom_range(mode == LIVE_RANDOM ? 2500 : 1200)));
+    end
+
+    step("stop the clients");
+    stop = 1;
+    env.wait_quiet();
+    report_races();
     finish_kill_checks();
   endtask
 endclass
