@@ -443,9 +443,11 @@ def run(args):
               f"(log {baseline_dir / 'runner.log'})")
         return 1
 
-    # Run each mutant on its own copy
-    parallel = max(1, args.jobs // 2)
-    jobs_each = max(1, args.jobs // parallel)
+    # Run each mutant on its own copy. Rows run side by side with one compile
+    # job each, because Verilator, the largest C++ file and the test itself
+    # each keep only one core busy.
+    parallel = max(1, args.jobs)
+    jobs_each = 1
 
     def run_row(row):
         copy = build_dir / row["id"]

@@ -2,6 +2,7 @@
 """Verilator test runner"""
 
 import argparse
+import heapq
 import os
 import re
 import shutil
@@ -30,8 +31,12 @@ TARGET_LATENCY = 20
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique",
-    "-MAKEFLAGS", "OPT_FAST=-O2", "-MAKEFLAGS", "OPT_GLOBAL=-O2",
 ]
+
+# C++ optimization by build group. Keep -O2 for the unit testbenches too: -O1
+# compiled the configuration testbenches in 0.58 of the time but took longer
+# than -O2 on the class file of the kill testbench.
+OPT_LEVELS = {"large": "-O2", "small": "-O2", "unit": "-O2"}
 
 FAILURE_LINE = re.compile(r"ERROR|%Error|Assertion failed")
 LATENCY_LINE = re.compile(r"LATENCY min=(\d+) max=(\d+)")
@@ -113,7 +118,9 @@ def build_binary(key, root, build_dir, jobs, log_lock, keep_objects):
     obj.mkdir(parents=True, exist_ok=True)
     binary = obj / top
     log = obj / "build.log"
-    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--top-module", top,
+    level = OPT_LEVELS[build]
+    command = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", f"OPT_FAST={level}",
+               "-MAKEFLAGS", f"OPT_GLOBAL={level}", "-j", str(jobs), "--top-module", top,
                "-Mdir", str(obj), "-o", top]
     for design_list in DESIGN_LISTS[build]:
         command += ["-f", design_list]
@@ -243,17 +250,15 @@ def main():
         print("tests: FAILED, the test list holds no test")
         return 1
 
-    # Build each distinct binary once
+    # Order the builds by their tests' time limits, longest first
     lock = threading.Lock()
-    keys = list(dict.fromkeys(test.key for test in tests))
-    builders = max(1, min(len(keys), args.jobs // 2))
+    weight = {}
+    for test in tests:
+        weight[test.key] = weight.get(test.key, 0) + test.timeout
+    keys = sorted(dict.fromkeys(test.key for test in tests), key=lambda key: -weight[key])
+    builders = max(1, min(len(keys), args.jobs))
     jobs_each = max(1, args.jobs // builders)
-    with ThreadPoolExecutor(max_workers=builders) as pool:
-        built = pool.map(lambda key: build_binary(key, root, build_dir, jobs_each, lock,
-                                                 args.keep_objects), keys)
-        binaries = dict(zip(keys, built))
-
-    # Run the tests
+    binaries = {}
     total = len(tests)
     done = [0]
 
@@ -276,8 +281,44 @@ def main():
                 for line in tail:
                     print(f"    {line}")
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        list(pool.map(run_one, tests))
+    # Build side by side with one compile job each, and queue the tests of each
+    # binary as soon as it links, the longest time limit first. One or two large
+    # C++ files of the testbench itself take most of every build, so a second
+    # compile job would sit idle.
+    ready = []
+    waiting = threading.Condition()
+    unbuilt = [len(keys)]
+
+    def build_and_queue(key):
+        try:
+            binaries[key] = build_binary(key, root, build_dir, jobs_each, lock,
+                                         args.keep_objects)
+        finally:
+            with waiting:
+                binaries.setdefault(key, None)
+                for index, test in enumerate(tests):
+                    if test.key == key:
+                        heapq.heappush(ready, (-test.timeout, index))
+                unbuilt[0] -= 1
+                waiting.notify_all()
+
+    def run_queue():
+        while True:
+            with waiting:
+                while not ready and unbuilt[0] > 0:
+                    waiting.wait()
+                if not ready:
+                    return
+                _, index = heapq.heappop(ready)
+            run_one(tests[index])
+
+    runners = [threading.Thread(target=run_queue) for _ in range(max(1, args.jobs))]
+    for runner in runners:
+        runner.start()
+    with ThreadPoolExecutor(max_workers=builders) as pool:
+        list(pool.map(build_and_queue, keys))
+    for runner in runners:
+        runner.join()
 
     # Summarize
     print("\nsummary:")
