@@ -13,7 +13,7 @@ WAIVERS    := rtl/lint/waivers.vlt
 # slang waiver: a width cast written for parameterized sizes is a no-op in some builds
 SLANG_WAIVERS := -Wno-useless-cast
 
-.PHONY: lint elab test test-long synth model mutants clean
+.PHONY: lint elab test test-long synth model mutants formal clean
 
 # Lint every build with both tools. The RAM macro view gets slang only, because
 # Verilator takes minutes over thousands of macro instances.
@@ -65,6 +65,10 @@ model:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD)/mutants --jobs $(JOBS)
+
+# Unit proofs with SymbiYosys and mutant equivalence with eqy, on two cores
+formal:
+	$(PYTHON) formal/run_formal.py --build-dir $(BUILD)/formal --jobs 2
 
 clean:
 	rm -rf $(BUILD) obj_dir
