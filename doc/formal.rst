@@ -13,8 +13,8 @@ Running the proofs
 ``make formal`` runs ``formal/run_formal.py`` on two cores. Each proof has a
 limit of 300 s, and the target fails on a failed, undecided or timed-out proof
 and on a tool that cannot be run. The summary gives each proof's outcome, its
-engine and whether it is unbounded or bounded to a depth. The target is not
-part of CI.
+engine and whether it is unbounded or bounded to a depth. CI runs the target
+after lint and elaboration.
 
 Proofs
 ------

@@ -46,15 +46,17 @@ protocol models `doc/models.rst`. Software uses `sw/szp_regs.h`.
 - Order state with handles, generations, replace and cancel pending, fills, late, over- and unattributed fills. An execution report one to three slots behind a replace or cancel of its order carries both outcomes into the exposure checks, and L selects one. This holds for a gate cancel and a client replace or cancel of the same order in those slots, in either order.
 - Versioned limit tables with staged writes and an atomic commit on a record boundary, and readback of the ledgers, the order state and the counters.
 - Token buckets per session and per account for messages and orders, with settings in the versioned session and global limit entries, exact refill from a 256-cycle tick with no divider and a background refresh that keeps every account exact across the tick wrap.
-- Kill switch (global, per session, per account) and cancel on disconnect, with `KILLED` rejects from the Tk+8 boundary. An ownership summary split by lane is swept in 16 banks, and gate cancels travel in free slots and leave on `m_ord` every `SESSION_CANCEL_GAP` cycles in windows that no decision needs. A kill can be written while a sweep runs. A session's `s_ord` is held from the sweep's first match on that session until its last waiting gate cancel has started.
+- Kill switch (global, per session, per account) and cancel on disconnect, with `KILLED` rejects from the Tk+8 boundary. An ownership summary split by lane is swept in 16 banks, and gate cancels travel in free slots and leave on `m_ord` every `SESSION_CANCEL_GAP` cycles in windows that no decision needs. A kill can be written while a sweep runs. Each session walks the summary on its own and the sessions share its 512-handle read, so one session's backlog of gate cancels does not stop another session's sweep. A session's `s_ord` is held from its sweep's first match until its own sweep has ended and its last waiting gate cancel has started.
+- Decision: the verdicts of S+9 are merged into a set of reject-code bits and a refusal bit for each accept combination, so each verdict port meets only a decode and an OR before its register, and L selects the set.
 - Audit stream: one 512-bit record for every decision, gate cancel, flagged execution report and commit, two records per 1,024-bit beat, with a high-water hold on `s_ord` and `s_exe` so that no record is lost.
 - Per-account counters in an order-lane and an execution-lane table, read and cleared through the readback path.
+- Formal proofs with SymbiYosys: the FIFO in its flop and RAM forms and the order handle free list, unbounded, and the two waived mutants proven equivalent (`doc/formal.rst`).
 - RAM macro view: writes to the tiled one-read one-write arrays are registered and applied one cycle later from register copies that each drive at most 32 macros, with forwarding to a read of the same row, and the read multiplexer is an AND-OR tree of a registered one-hot bank select.
 
 ## Running
 
-`make lint elab test mutants` is the test command, and `.ci/run` installs what
-it needs and runs it. Tools: Verilator 5.052, slang, Yosys with `read_slang`,
+`make lint elab formal test mutants` is the test command, and `.ci/run` installs what
+it needs and runs it. Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Yices,
 OpenSTA (`sta`) and the ASAP7 platform of the OpenROAD flow for `make synth`,
 ccache, Python 3.
 
@@ -64,10 +66,20 @@ ccache, Python 3.
 | `make elab` | Yosys on both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | Every test in `dv/tests.list`: unit tests and top-level tests on both builds |
 | `make mutants` | The one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), each against its test |
-| `make test-long` | The tests of `dv/tests_long.list` (200,000-order runs), outside CI and before each release |
+| `make test-long` | The tests of `dv/tests_long.list` (200,000-order runs and `coid_churn_50k`), outside CI and before each release |
+| `make formal` | The SymbiYosys proofs and the equivalence checks of `formal/` |
 | `make synth` | Yosys (one module per unit) and OpenSTA on ASAP7 at the slow corner with the RAM macros, timed as mapped and after OpenROAD's buffering before placement, outside CI |
 | `make synth-unit-small UNIT=szp_exposure` | The same for one unit with the build's parameters, every port given 25% of the period |
 | `make model` | The two Murphi models in `model/` with Debian's `rumur`, outside CI |
+
+`make test` runs up to `JOBS` builds side by side with one compile job each,
+because one or two large C++ files of the testbench itself (its classes, or the
+coroutine of its initial block) take most of every build. The tests of a
+testbench start as soon as its binary is linked, the longest time limit first.
+`make mutants` runs `JOBS` mutant rows side by side. `.ci/run` caches the
+compiled objects with ccache and prints the cache statistics at the end. Note
+that a mutant that changes a declaration changes the model's header, so every
+large file of that testbench is compiled again.
 
 ## Measured results
 
@@ -86,19 +98,23 @@ Figures from the runs made for this release on an 8-core machine, except where a
 | Audit records | every record as the model, in order, none lost | checked field by field in every top-level test, gate cancels and flagged reports included; under `m_aud` stalls with four sessions sending, 12,213 records and 1 commit in order, none lost (`audit_backpressure`) | `make test` |
 | Per-account counters | as the model | read back and compared at the end of every top-level test; a clear at 26 offsets around records in flight splits them at one readback slot with none lost or counted twice (`counters_clear_race`, `counters_clear_race_large`) | `make test` |
 | Gate cancels racing client replaces and cancels and execution reports, 0 to 3 slots apart in every order | every decision and ledger as the model | 216 trials (small) and 219 (large) as the model (`gate_cancel_replace_race`, `gate_cancel_replace_race_large`) | `make test` |
+| Kills with the venue answering the targeted orders and clients cancelling and replacing them | every decision, gate cancel, audit record and ledger as the model | `kill_live_venue`, `kill_account_live` and `random_kill_live` pass; in `random_kill_live` 100 fills, 13 rejects and 20 cancellations reached L while their gate cancel was due; the large versions fail (see the known issues) | `make test` |
+| Formal proofs | every proof passes | 7 of 7: the FIFO (flop and RAM, two depths each) and the order free list unbounded with `abc pdr`, M020 equivalent by eqy with k-induction of depth 2, M027 equivalent by a miter; 114 s on two cores | `make formal` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean, about 40 s a build | `make elab` |
-| Clock on ASAP7, slow corner, before placement, small build, on the tree before this release's pipelining and RAM write staging | 390.625 MHz (2,560 ps), no negative slack | 1,074,382 cells, 1,435,615 um^2, 4,324 macros; worst slack -31,014 ps as mapped (135,211 failing endpoints) and -2,095 ps after OpenROAD's buffering before placement (10,447 failing endpoints) | `make synth-small` |
-| Clock per unit, small build, slow corner, before placement, every port given 25% of the period, each measured with its own unit's changes of this release | 2,560 ps, no negative slack | `szp_exec` +54 ps as mapped (+31 ps after buffering); `szp_rate` +608 ps; `szp_config` -213 ps as mapped and +553 ps after buffering; `szp_static` -733 ps after buffering, at macro pins and a port feed-through; exposure checks +268 ps after buffering, with the unit at -9,099 ps on its ledger write port measured without the RAM write staging; `szp_ram_2r1w` of 8,192 x 449, macro write pins +2,113 ps (was -14,510 ps) and the unit -9,322 ps on its unbuffered read address | `make synth-unit-small UNIT=<module>` |
-| Mutants, one-line RTL faults across the units | every row killed or waived | 38 of 40 killed (22 rows in control logic, 18 in data), 2 survived and waived as equivalent with reasons in `dv/mutants_waived.tsv` | `make mutants` |
+| Clock on ASAP7, slow corner, before placement, small build, whole block, on the tree at the start of this release's timing work | 390.625 MHz (2,560 ps), no negative slack | worst slack -26,943 ps as mapped with 27,055 failing endpoints (the previous release's tree: -31,014 ps and 135,211); the timing after buffering was not obtained on this tree (see the known issues), and the previous release's tree gave -2,095 ps with 10,447 failing endpoints | `make synth-small` |
+| Clock per unit, small build, slow corner, before placement, every port given 25% of the period, this release's changes, after buffering | 2,560 ps, no negative slack | `szp_decision` +1,172 ps (was +47 ps); positions table (`szp_lookup_ai`) +325 ps at its verdict port, its free stage now ending at a register with +2,183 ps; `szp_exec` +16 ps with no failing endpoint (was -482 ps on the wide subtract); `szp_exposure` +137 ps with no failing endpoint, measured before the ledger row register; `szp_kill_sweep` +501 ps (+756 ps as mapped) with one session; `szp_order_table` -458 ps with 311 failing endpoints; `szp_lookup` -344 ps | `make synth-unit-small UNIT=<module>` |
+| Clock per unit, small build, slow corner, before placement, every port given 25% of the period, measured on the previous release's tree | 2,560 ps, no negative slack | `szp_exec` +54 ps as mapped (+31 ps after buffering); `szp_rate` +608 ps; `szp_config` -213 ps as mapped and +553 ps after buffering; `szp_static` -733 ps after buffering, at macro pins and a port feed-through; exposure checks +268 ps after buffering, with the unit at -9,099 ps on its ledger write port measured without the RAM write staging; `szp_ram_2r1w` of 8,192 x 449, macro write pins +2,113 ps (was -14,510 ps) and the unit -9,322 ps on its unbuffered read address | `make synth-unit-small UNIT=<module>` |
+| Mutants, one-line RTL faults across the units | every row killed or waived | 38 of 40 killed (21 rows in control logic, 19 in data), 2 survived and waived as equivalent with reasons in `dv/mutants_waived.tsv`, both proven equivalent by `make formal` | `make mutants` |
+| `.ci/run` on a fresh clone | under 120 minutes | passed in 2,205 s with `JOBS=6` on an 8-core machine that was also running a synthesis: 210 of 213 tests pass (the 3 failures are listed known issues), 2,294 s of test runs summed, 7 of 7 proofs, 38 of 40 mutants killed and 2 waived; the build folder peaked at 1.96 GB | `bash .ci/run` |
 
 ## Known issues
 
 The list holds every missed target, failing test and weakness found.
 
 1. Mass cancel on one session misses its target: 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves, and the first cannot start before the sweep reaches the target's handles (Tk+62 in the small build, Tk+176 in the large build). Measured: the last gate cancel starts at Tk+6,056 and Tk+6,170. The target cannot be met at one gate cancel per `SESSION_CANCEL_GAP` on one session.
-2. `random_kill_mix_large` fails and is a known-issue test in `make test`. Gate cancels of a global kill miss the Tk+320+n*gap bound on a session whose blocks are held by another session's full match buffer, because one shared sweep holds each block until every session's matches are buffered (23 misses in one global kill, for example the 61st gate cancel of session 0 at Tk+726). The decisions, gate cancels and audit records themselves match the model. The specification does not yet say which kill an order found by the sweeps of two kills belongs to, nor whether a kill whose sweep has ended but whose gate cancels still wait counts as in progress for that bound.
-3. The clock is not met. `make synth-small` (one module per unit, single-pass ABC mapping, slow corner, before placement) on the tree before this release's pipelining gives a worst slack of -31,014 ps as mapped, all of it on unbuffered nets to macro address pins with fanouts of 128 to 1,024, and -2,095 ps with 10,447 failing endpoints after OpenROAD's buffering before placement. After buffering the worst paths run from the positions table's free stage to the decision's ledger reason (-2,095 ps), from the exposure ledger's data bank into the execution view (-1,099 ps), from the rate write-back to the decision (-1,088 ps), and from the order table's and execution lane's forwarding registers into the exposure order math (-993 and -940 ps). This release pipelines the exposure math and the execution lane and stages the macro writes, and the units were timed one by one (see the measured results), but the whole block has not been synthesized again on this tree. The large build has not been synthesized with the hierarchical flow, because its run did not fit in the time available.
+2. Three large-build kill tests with the venue answering during kills fail and are known-issue tests in `make test`. `random_kill_live_large` misses the Tk+320+n*gap bound on global kills (248 misses, for example the 33rd gate cancel of session 0 in global kill #8 at Tk=84712 starts at Tk+550), and `s_ord[3]` took a beat at cycle 84051 while gate cancels of an account kill waited, a lapse of the hold whose cause was not found. `kill_live_venue_large` and `kill_account_live_large` meet the bound but fail because the testbench's allowance for the `s_ord` hold does not yet model the rule that a session's hold lasts until its own sweep has read its last block. The sessions share the summary's read port, so one session's matches can still slow another session's sweep, and the specification gives no bound on when a session's sweep reads its last block. `random_kill_mix_large`, a known issue of the previous release, now passes.
+3. The clock is not met. `make synth-small` (one module per unit, single-pass ABC mapping, slow corner, before placement) gives a worst slack of -26,943 ps as mapped with 27,055 failing endpoints on the tree at the start of this release's timing work (after the exposure carry-save trees, the execution-lane slicing and the macro write staging, before the decision, exposure row and subtract changes of this release). Its run after OpenROAD's buffering was stopped when the machine ran out of memory, so the best figure after buffering is still the previous release's -2,095 ps (10,447 failing endpoints). The paths that failed after buffering there were each fixed or re-timed at unit level in this release (see the measured results). Still failing at unit level: `szp_order_table` at -458 ps with 311 failing endpoints (the report at L into `ctx.matched`, -327 ps from the forwarded report into its stage registers, -53 ps into `order_write`), `szp_lookup` at -344 ps after buffering on the COID verdict into `lookup.ord_reason` and on the core's hash paths (-5,160 ps as mapped), and `szp_exec` at only +16 to +39 ps on its L-stage paths. The exposure row register added in this release (about 2,100 flops) has not been timed. The large build has not been synthesized with the hierarchical flow.
 4. In the macro view the read address of a tiled RAM reaches every tile in the cycle it is presented, because registering it would add a cycle of read latency. Unbuffered it gives -6,326 ps at the macro pins of the 8,192 x 449 array, and placement must build its buffer tree. Writes of the one-port (`szp_ram_1rw`) tiled RAMs are not staged, so the large build's instrument limit table drives 240 tiles per version from its reader.
 5. The staged write registers of the macro wrappers are not reset, because the wrappers have no reset port. The write enable that feeds them is low during reset, so at most one row is written with undefined data at the first clock edge, and no table relies on RAM contents after reset. This departs from the house rule that control state is reset.
 6. The COID table's queue of parked removals holds four. Its depth was measured (one at most in `lookup_load_large`, two in `lookup_load_mid`), not proven, because keys chosen against the hash can steer writes onto one slot RAM.
@@ -106,9 +122,10 @@ The list holds every missed target, failing test and weakness found.
 8. Only accepted gate cancels are audited. A gate cancel dropped at L (its order ended or had a cancel pending first) leaves no audit record.
 9. While a sweep is pending or running, kill releases are refused with SLVERR, and only one account kill can wait for a sweep, so a second account kill is refused until the first sweep starts.
 10. The execution-lane audit record carries the epoch in force at its ledger stage, because the slot carries no epoch for execution reports.
-11. The testbench checks the slot and timestamp of a gate cancel's audit record for consistency only (a slot of its session, slot order, L before its first beat on `m_ord`), because the specification leaves that slot free. Records open at a reset are not checked in `reset_mid_traffic`, `reset_mid_traffic_large` and `kill_reset_large` (`+audit_lost_at_reset`). The placement of a commit's audit record is checked against the looser rule that no record after a commit comes from a slot whose L is before Tc.
-12. The reference model applies a gate cancel at its first beat on `m_ord`, not in its slot, so the kill tests other than `gate_cancel_replace_race` and `random_kill_mix` hold the venue back while gate cancels leave.
+11. The testbench places each gate cancel in the slot that its audit record names, because the specification leaves that slot free, and accepts that slot only if it belongs to the gate cancel's session, carries no order record, comes after the sweep starts and after the session's previous gate cancel, and has its L before the first beat on `m_ord`, and only if that first beat meets the Tk+320+n*gap bound where the bound applies. While a gate cancel's audit record is still outstanding, the testbench treats an empty `m_aud` as proof that no earlier gate cancel is to come only from 32 cycles after the L in question, because the specification gives no cycle for the audit FIFO write. A record written later than that is reported as an error when a later slot has already been applied. Records open at a reset are not checked in `reset_mid_traffic`, `reset_mid_traffic_large` and `kill_reset_large` (`+audit_lost_at_reset`). The placement of a commit's audit record is checked against the looser rule that no record after a commit comes from a slot whose L is before Tc.
+12. The kill tests written before the model placed gate cancels in their slots (`kill_global`, `kill_account`, `kill_fill_after_cancel`, the mass cancel tests and others) still hold the venue back while gate cancels leave. The venue answers targeted orders during a kill in `kill_live_venue`, `kill_account_live`, `random_kill_live`, their large versions, `gate_cancel_replace_race` and `random_kill_mix`. The model does not flag an order that got no gate cancel when it had a cancel pending at the boundary or a client cancel accepted after it, although a gate cancel is due if the venue refuses that cancel before the gate cancel reaches L.
 13. `coid_churn_200k` (200,000 orders) stays a known issue in `make test-long` until it passes in a full run.
-14. No formal proof and no coverage measurement have been run.
+14. No coverage measurement has been run. The formal proofs cover the FIFO and the order free list only: a proof of the audit FIFO under the high-water rule did not converge within 500 s, and the egress queue and the lookup free list have none. The equivalence of M027 is proven by a miter of the execution view and release, and that no other module reads the mutated field rests on a search of the sources.
 15. The `no X written` assertions of the RAM checkers cannot fire in Verilator, which is two-state.
-16. `.ci/run` on a fresh clone took 2,913 s on an 8-core machine that was also running a synthesis, with 3,634 s of testbench builds and 7,007 s of test runs summed over `make test`. The previous release's tree, run pinned to two cores while the rest of the machine ran at a load of 12 to 22, took 154 minutes, over the 120-minute limit. That figure is an upper bound, because the two cores were shared, but `make test` and `make mutants` have not been shown to fit the limit on a two-core machine.
+16. `make lint elab formal test mutants` has not been timed on a two-core machine. Estimated from the summed CPU time of the previous 8-core run (2,713 s of builds, 4,405 s of test runs without `coid_churn_50k`, about 2,300 to 3,000 s of mutants) it would take 55 to 80 minutes, under the 120-minute limit and over the 30-minute aim. `make lint elab` pinned to two shared cores took 168 s, and `make formal` 114 s on two cores. The previous release's tree, pinned to two cores while the rest of the machine ran at a load of 12 to 22, took 154 minutes.
+17. The kill sweep's checker (`szp_kill_sweep_chk`) has not been shown to fire on a fault, and the sweep has been timed only in the small build with one session, where the row choice among sessions does not exist.
