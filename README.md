@@ -102,7 +102,7 @@ Figures from the runs made for this release on an 8-core machine, except where a
 | Formal proofs | every proof passes | 7 of 7: the FIFO (flop and RAM, two depths each) and the order free list unbounded with `abc pdr`, M020 equivalent by eqy with k-induction of depth 2, M027 equivalent by a miter; 114 s on two cores | `make formal` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean, about 40 s a build | `make elab` |
-| Clock on ASAP7, slow corner, before placement, small build, whole block, on the tree at the start of this release's timing work | 390.625 MHz (2,560 ps), no negative slack | worst slack -26,943 ps as mapped with 27,055 failing endpoints (the previous release's tree: -31,014 ps and 135,211); the timing after buffering was not obtained on this tree (see the known issues), and the previous release's tree gave -2,095 ps with 10,447 failing endpoints | `make synth-small` |
+| Clock on ASAP7, slow corner, before placement, small build, whole block, on the tree at the start of this release's timing work | 390.625 MHz (2,560 ps), no negative slack | 975,575 cells, 1,446,554 um^2, 4,324 macros; worst slack -26,943 ps as mapped (27,055 failing endpoints) and -877 ps after OpenROAD's buffering before placement (1,859 failing endpoints); the previous release's tree gave -31,014 ps and -2,095 ps (10,447 failing endpoints) | `make synth-small` |
 | Clock per unit, small build, slow corner, before placement, every port given 25% of the period, this release's changes, after buffering | 2,560 ps, no negative slack | `szp_decision` +1,172 ps (was +47 ps); positions table (`szp_lookup_ai`) +325 ps at its verdict port, its free stage now ending at a register with +2,183 ps; `szp_exec` +16 ps with no failing endpoint (was -482 ps on the wide subtract); `szp_exposure` +137 ps with no failing endpoint, measured before the ledger row register; `szp_kill_sweep` +501 ps (+756 ps as mapped) with one session; `szp_order_table` -458 ps with 311 failing endpoints; `szp_lookup` -344 ps | `make synth-unit-small UNIT=<module>` |
 | Clock per unit, small build, slow corner, before placement, every port given 25% of the period, measured on the previous release's tree | 2,560 ps, no negative slack | `szp_exec` +54 ps as mapped (+31 ps after buffering); `szp_rate` +608 ps; `szp_config` -213 ps as mapped and +553 ps after buffering; `szp_static` -733 ps after buffering, at macro pins and a port feed-through; exposure checks +268 ps after buffering, with the unit at -9,099 ps on its ledger write port measured without the RAM write staging; `szp_ram_2r1w` of 8,192 x 449, macro write pins +2,113 ps (was -14,510 ps) and the unit -9,322 ps on its unbuffered read address | `make synth-unit-small UNIT=<module>` |
 | Mutants, one-line RTL faults across the units | every row killed or waived | 38 of 40 killed (21 rows in control logic, 19 in data), 2 survived and waived as equivalent with reasons in `dv/mutants_waived.tsv`, both proven equivalent by `make formal` | `make mutants` |
@@ -114,7 +114,7 @@ The list holds every missed target, failing test and weakness found.
 
 1. Mass cancel on one session misses its target: 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves, and the first cannot start before the sweep reaches the target's handles (Tk+62 in the small build, Tk+176 in the large build). Measured: the last gate cancel starts at Tk+6,056 and Tk+6,170. The target cannot be met at one gate cancel per `SESSION_CANCEL_GAP` on one session.
 2. Three large-build kill tests with the venue answering during kills fail and are known-issue tests in `make test`. `random_kill_live_large` misses the Tk+320+n*gap bound on global kills (248 misses, for example the 33rd gate cancel of session 0 in global kill #8 at Tk=84712 starts at Tk+550), and `s_ord[3]` took a beat at cycle 84051 while gate cancels of an account kill waited, a lapse of the hold whose cause was not found. `kill_live_venue_large` and `kill_account_live_large` meet the bound but fail because the testbench's allowance for the `s_ord` hold does not yet model the rule that a session's hold lasts until its own sweep has read its last block. The sessions share the summary's read port, so one session's matches can still slow another session's sweep, and the specification gives no bound on when a session's sweep reads its last block. `random_kill_mix_large`, a known issue of the previous release, now passes.
-3. The clock is not met. `make synth-small` (one module per unit, single-pass ABC mapping, slow corner, before placement) gives a worst slack of -26,943 ps as mapped with 27,055 failing endpoints on the tree at the start of this release's timing work (after the exposure carry-save trees, the execution-lane slicing and the macro write staging, before the decision, exposure row and subtract changes of this release). Its run after OpenROAD's buffering was stopped when the machine ran out of memory, so the best figure after buffering is still the previous release's -2,095 ps (10,447 failing endpoints). The paths that failed after buffering there were each fixed or re-timed at unit level in this release (see the measured results). Still failing at unit level: `szp_order_table` at -458 ps with 311 failing endpoints (the report at L into `ctx.matched`, -327 ps from the forwarded report into its stage registers, -53 ps into `order_write`), `szp_lookup` at -344 ps after buffering on the COID verdict into `lookup.ord_reason` and on the core's hash paths (-5,160 ps as mapped), and `szp_exec` at only +16 to +39 ps on its L-stage paths. The exposure row register added in this release (about 2,100 flops) has not been timed. The large build has not been synthesized with the hierarchical flow.
+3. The clock is not met. `make synth-small` (one module per unit, single-pass ABC mapping, slow corner, before placement) on the tree at the start of this release's timing work (after the exposure carry-save trees, the execution-lane slicing and the macro write staging, before the decision, positions-table, exposure row and subtract changes of this release) gives a worst slack of -26,943 ps as mapped with 27,055 failing endpoints, on unbuffered nets to macro pins, and -877 ps with 1,859 failing endpoints after OpenROAD's buffering before placement. After buffering the worst paths run from the positions table's free stage to the decision's ledger reason (-877 ps) and to the exposure order math (-245 ps), from the rate write-back to the decision (-390 ps), from the execution lane into the configuration unit's anomaly counter (-312 ps) and from the kill sweep to the summary's read address (-94 ps). This release reworked the decision's verdict merge (`szp_decision` +1,172 ps at unit level), the positions table's removal target and the kill sweep, but the whole block has not been synthesized again with them. Still failing at unit level: `szp_order_table` at -458 ps with 311 failing endpoints (the report at L into `ctx.matched`, -327 ps from the forwarded report into its stage registers, -53 ps into `order_write`), `szp_lookup` at -344 ps after buffering on the COID verdict into `lookup.ord_reason` and on the core's hash paths (-5,160 ps as mapped), and `szp_exec` at only +16 to +39 ps on its L-stage paths. The execution lane to anomaly counter path was not worked on. The exposure row register added in this release (about 2,100 flops) has not been timed. The large build has not been synthesized with the hierarchical flow.
 4. In the macro view the read address of a tiled RAM reaches every tile in the cycle it is presented, because registering it would add a cycle of read latency. Unbuffered it gives -6,326 ps at the macro pins of the 8,192 x 449 array, and placement must build its buffer tree. Writes of the one-port (`szp_ram_1rw`) tiled RAMs are not staged, so the large build's instrument limit table drives 240 tiles per version from its reader.
 5. The staged write registers of the macro wrappers are not reset, because the wrappers have no reset port. The write enable that feeds them is low during reset, so at most one row is written with undefined data at the first clock edge, and no table relies on RAM contents after reset. This departs from the house rule that control state is reset.
 6. The COID table's queue of parked removals holds four. Its depth was measured (one at most in `lookup_load_large`, two in `lookup_load_mid`), not proven, because keys chosen against the hash can steer writes onto one slot RAM.
