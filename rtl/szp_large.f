@@ -18,6 +18,7 @@ rtl/if/szp_lookup_if.sv
 rtl/if/szp_order_ctx_if.sv
 rtl/if/szp_order_exec_if.sv
 rtl/if/szp_readback_if.sv
+rtl/if/szp_recancel_if.sv
 rtl/if/szp_rec_if.sv
 rtl/if/szp_slot_if.sv
 rtl/if/szp_verdict_if.sv
