@@ -13,7 +13,7 @@ WAIVERS    := rtl/lint/waivers.vlt
 # slang waiver: a width cast written for parameterized sizes is a no-op in some builds
 SLANG_WAIVERS := -Wno-useless-cast
 
-.PHONY: lint elab test test-long synth model mutants formal clean
+.PHONY: lint elab test test-long synth pnr gate-sim model mutants formal clean
 
 # Lint every build with both tools. The RAM macro view gets slang only, because
 # Verilator takes minutes over thousands of macro instances.
@@ -59,6 +59,33 @@ synth-unit-%:
 	$(if $(UNIT),,$(error UNIT is not set, for example UNIT=szp_exposure))
 	$(PYTHON) scripts/synth.py --build $* --unit $(UNIT) --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) \
 	  --out $(BUILD)/synth/$*-$(UNIT)
+
+# Place and route one unit with the stock OpenROAD flow on ASAP7 and check its
+# reports, for example make pnr UNIT=szp_framer. Without UNIT every unit of
+# PNR_UNITS is run in turn. Needs FLOW_HOME.
+PNR_UNITS ?= szp_framer szp_egress szp_decision szp_issue szp_kill_sweep
+PNR_CORES ?= 2
+PNR_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
+  WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) NUM_CORES=$(PNR_CORES)
+
+ifeq ($(UNIT),)
+pnr:
+	status=0; for unit in $(PNR_UNITS); do $(MAKE) pnr UNIT=$$unit || status=1; done; exit $$status
+else
+pnr:
+	$(if $(FLOW_HOME),,$(error FLOW_HOME is not set))
+	@echo "pnr: $(UNIT), logs in $(abspath $(BUILD))/pnr/$(UNIT)/logs"
+	$(PNR_FLOW)
+	$(PYTHON) scripts/pnr_check.py --work $(abspath $(BUILD))/pnr/$(UNIT) --unit $(UNIT)
+endif
+
+# Simulate a unit's synthesized netlist from X through reset with Icarus Verilog
+gate-sim:
+	$(if $(UNIT),,$(error UNIT is not set, for example UNIT=szp_framer))
+	$(if $(FLOW_HOME),,$(error FLOW_HOME is not set))
+	$(PNR_FLOW) synth
+	$(PYTHON) dv/gate/gate_sim.py --top $(UNIT) --out $(abspath $(BUILD))/gate/$(UNIT) \
+	  --netlist $(abspath $(BUILD))/pnr/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v
 
 model:
 	scripts/run_model.sh $(BUILD)/model

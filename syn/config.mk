@@ -1,0 +1,54 @@
+# Place and route of one unit on ASAP7
+
+# Pick the unit and its sizes
+# Each unit is run on its own, because the whole block is far beyond what the
+# flow routes on this machine. The table sizes are reduced below the small
+# build where a unit would otherwise pass about 40,000 cells.
+UNIT ?= szp_framer
+
+SZP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+UNIT_PARAMS_szp_framer      =
+UNIT_PARAMS_szp_egress      =
+UNIT_PARAMS_szp_decision    =
+UNIT_PARAMS_szp_issue       = NUM_SESSIONS 1
+UNIT_PARAMS_szp_kill_sweep  = NUM_SESSIONS 1 NUM_ACCOUNTS 256 NUM_HANDLES 8192
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(UNIT)
+export DESIGN_NICKNAME     = $(UNIT)
+export VERILOG_TOP_PARAMS  = $(UNIT_PARAMS_$(UNIT))
+
+# Read the sources of the large build with the RAM macro view
+SZP_SOURCES = $(shell grep -h -v -e '^//' -e '^-' -e '^+' \
+  $(SZP_ROOT)/rtl/szp_large.f $(SZP_ROOT)/syn/szp_ram_macros.f)
+export VERILOG_FILES       = $(addprefix $(SZP_ROOT)/,$(SZP_SOURCES))
+export VERILOG_DEFINES     = -D SZP_SYNTH_MACROS
+export SDC_FILE            = $(SZP_ROOT)/syn/szp_pnr.sdc
+
+# Elaborate with slang
+# A unit's interface ports become flat ports named after the modport signals.
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      =
+
+# Add the RAM macros
+SZP_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS     = $(foreach macro,$(SZP_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(SZP_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
+
+# Time the slow and fast corners
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Size the floorplan
+export CORE_UTILIZATION    ?= 40
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       ?= 0.60
