@@ -80,7 +80,7 @@ def corner_report(args, work, results):
     print("pnr_check: timing each corner with OpenROAD", flush=True)
     command = ["make", "-C", os.environ["FLOW_HOME"], f"DESIGN_CONFIG={ROOT / 'syn' / 'config.mk'}",
                f"UNIT={args.unit}", f"WORK_HOME={work}", "run", f"RUN_SCRIPT={script}",
-               "RUN_LOG_NAME_STEM=pnr_check"]
+               "RUN_LOG_NAME_STEM=pnr_check", "NUM_CORES=2"]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     (out / "corners.log").write_text(result.stdout)
     lines = [line for line in result.stdout.splitlines() if line.startswith(("pnr_corner ", "pnr_nets "))]
