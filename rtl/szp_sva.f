@@ -11,9 +11,11 @@ rtl/sva/szp_decision_chk.sv
 rtl/sva/szp_egress_chk.sv
 rtl/sva/szp_egress_queue_chk.sv
 rtl/sva/szp_exposure_chk.sv
+rtl/sva/szp_exposure_proof_chk.sv
 rtl/sva/szp_static_chk.sv
 rtl/sva/szp_rate_chk.sv
 rtl/sva/szp_config_chk.sv
+rtl/sva/szp_epoch_proof_chk.sv
 rtl/sva/szp_audit_chk.sv
 rtl/sva/szp_order_table_chk.sv
 rtl/sva/szp_exec_chk.sv

@@ -1,0 +1,334 @@
+// Exposure forwarding formal harness
+
+module szp_exposure_formal
+  import szp_pkg::*;
+  import szp_exposure_pkg::*;
+#(
+    parameter int unsigned NUM_ACCOUNTS = 2,
+    parameter int unsigned NUM_HANDLES  = 4,
+    parameter int unsigned AMOUNT_W     = NOTIONAL_W
+) (
+    input logic clk,
+    input logic rst,
+
+    // Slot
+    input logic slot_valid,
+    input logic [SESSION_W-1:0] slot_session,
+    input logic ord_valid,
+    input order_rec_t ord,
+    input logic ord_rejected,
+    input logic [EPOCH_W-1:0] ord_epoch,
+    input logic exe_valid,
+    input exec_rec_t exe,
+    input logic exe_rejected,
+    input logic rb_valid,
+    input logic [1:0] rb_table,
+    input logic [31:0] rb_index,
+    input logic [INSTRUMENT_ID_W-1:0] rb_key,
+
+    // Lookup, limits and the lanes of the order table and execution unit
+    input logic ord_ai_hit,
+    input logic [AI_INDEX_W-1:0] ord_ai_index,
+    input logic exe_ai_hit,
+    input logic [AI_INDEX_W-1:0] exe_ai_index,
+    input logic exe_position_full,
+    input logic ord_ai_write_valid,
+    input logic [AI_INDEX_W-1:0] ord_ai_write_index,
+    input logic exe_ai_write_valid,
+    input logic [AI_INDEX_W-1:0] exe_ai_write_index,
+    input logic [LIMIT_ENTRY_W-1:0] account_limit_data,
+    input logic [LIMIT_ENTRY_W-1:0] instrument_limit_data,
+    input logic risk_check,
+    input logic order_sell,
+    input logic [NOTIONAL_W-1:0] reserve_delta,
+    input logic [POSITION_W-1:0] qty_delta,
+    input logic exec_apply,
+    input logic exec_sell,
+    input logic [NOTIONAL_W-1:0] release_notional,
+    input logic [POSITION_W-1:0] release_qty,
+    input logic [1:0] release_alt_on,
+    input logic [NOTIONAL_W-1:0] release_notional_alt,
+    input logic [POSITION_W-1:0] release_qty_alt,
+
+    // Decision at L
+    input logic ord_accept
+);
+  localparam int unsigned ACCOUNT_INDEX_W = $clog2(NUM_ACCOUNTS);
+  localparam int unsigned DEPTH = STAGE_LEDGER;
+  localparam int unsigned FILL_STAGE = 4;
+  localparam int unsigned DELTA_STAGE = 8;
+
+  logic init_busy;
+
+  szp_slot_if slot (.clk(clk));
+  szp_lookup_if lookup (.clk(clk));
+  szp_limit_read_if #(.INDEX_W(ACCOUNT_FIELD_W)) account_limits (.clk(clk));
+  szp_limit_read_if #(.INDEX_W(INSTRUMENT_INDEX_W)) instrument_limits (.clk(clk));
+  szp_order_ctx_if order_ctx (.clk(clk));
+  szp_exec_delta_if exec_delta (.clk(clk));
+  szp_ledger_if ledger (.clk(clk));
+  szp_verdict_if verdict (.clk(clk));
+  szp_hash_update_if hash_update (.clk(clk));
+  szp_readback_if readback (.clk(clk));
+
+  // Drive the environment freely
+  always_comb begin
+    slot.slot_valid = slot_valid;
+    slot.session = slot_session;
+    slot.ord_valid = ord_valid;
+    slot.ord = ord;
+    slot.ord_reason = ord_rejected ? REASON_MALFORMED_LENGTH : REASON_NONE;
+    slot.ord_launch = '0;
+    slot.ord_epoch = ord_epoch;
+    slot.exe_valid = exe_valid;
+    slot.exe = exe;
+    slot.exe_reason = exe_rejected ? REASON_MALFORMED_LENGTH : REASON_NONE;
+    slot.exe_launch = '0;
+    slot.rb_valid = rb_valid;
+    slot.rb_table = rb_table;
+    slot.rb_index = rb_index;
+    slot.rb_key = rb_key;
+
+    lookup.ord_instr_hit = 1'b0;
+    lookup.ord_instr_index = '0;
+    lookup.ord_coid_hit = 1'b0;
+    lookup.ord_coid_handle = '0;
+    lookup.ord_coid_generation = '0;
+    lookup.ord_ai_hit = ord_ai_hit;
+    lookup.ord_ai_index = ord_ai_index;
+    lookup.exe_ai_hit = exe_ai_hit;
+    lookup.exe_ai_index = exe_ai_index;
+    lookup.ord_reason = '{default: REASON_NONE};
+    lookup.exe_position_full = exe_position_full;
+    lookup.ord_ai_write_valid = ord_ai_write_valid;
+    lookup.ord_ai_write_index = ord_ai_write_index;
+    lookup.exe_ai_write_valid = exe_ai_write_valid;
+    lookup.exe_ai_write_index = exe_ai_write_index;
+
+    account_limits.rd_data = account_limit_data;
+    instrument_limits.rd_en = 1'b0;
+    instrument_limits.rd_index = '0;
+    instrument_limits.rd_epoch = '0;
+    instrument_limits.rd_data = instrument_limit_data;
+
+    order_ctx.risk_check = risk_check;
+    order_ctx.sell = order_sell;
+    order_ctx.reserve_delta = reserve_delta;
+    order_ctx.qty_delta = qty_delta;
+    order_ctx.handle = '0;
+    order_ctx.generation = '0;
+    order_ctx.matched = '0;
+
+    exec_delta.apply = exec_apply;
+    exec_delta.sell = exec_sell;
+    exec_delta.release_notional = release_notional;
+    exec_delta.release_qty = release_qty;
+    exec_delta.release_alt_on = release_alt_on;
+    exec_delta.release_notional_alt = release_notional_alt;
+    exec_delta.release_qty_alt = release_qty_alt;
+    exec_delta.fill = 1'b0;
+    exec_delta.fill_qty = '0;
+    exec_delta.fill_notional = '0;
+    exec_delta.anomaly = '0;
+
+    ledger.slot_valid = 1'b1;
+    ledger.session = '0;
+    ledger.ord_valid = 1'b1;
+    ledger.ord_accept = ord_accept;
+    ledger.ord_reason = REASON_NONE;
+    ledger.exe_valid = 1'b1;
+
+    readback.req_valid = 1'b0;
+    readback.req_table = '0;
+    readback.req_index = '0;
+    readback.req_key = '0;
+  end
+
+  szp_exposure #(
+      .NUM_ACCOUNTS(NUM_ACCOUNTS),
+      .NUM_HANDLES (NUM_HANDLES)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .slot             (slot),
+      .lookup           (lookup),
+      .account_limits   (account_limits),
+      .instrument_limits(instrument_limits),
+      .order_ctx        (order_ctx),
+      .exec_delta       (exec_delta),
+      .ledger           (ledger),
+      .verdict          (verdict),
+      .hash_update      (hash_update),
+      .readback         (readback),
+      .init_busy        (init_busy)
+  );
+
+  // Keep amounts below 2^AMOUNT_W
+  always_comb begin
+    if (AMOUNT_W < NOTIONAL_W) begin
+      assume ((reserve_delta >> AMOUNT_W) == '0);
+      assume ((release_notional >> AMOUNT_W) == '0);
+      assume ((release_notional_alt >> AMOUNT_W) == '0);
+      assume (({exe.last_price, exe.last_qty} >> AMOUNT_W) == '0);
+    end
+  end
+
+  // Start in reset, and reset only there
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    assume (rst == !started);
+  end
+
+  // Each record as the harness follows it
+  typedef struct packed {
+    logic ord_active;
+    logic [ACCOUNT_FIELD_W-1:0] ord_account;
+    logic exe_active;
+    logic [ACCOUNT_FIELD_W-1:0] exe_account;
+    logic fill_on;
+    logic fill_sell;
+    logic [NOTIONAL_W-1:0] fill;
+    logic order_on;
+    logic order_sell;
+    logic [NOTIONAL_W-1:0] reserve;
+    logic exec_sell;
+    logic [NOTIONAL_W-1:0] release_main;
+    logic [NOTIONAL_W-1:0] release_alt;
+    logic [1:0] alt_on;
+  } record_t;
+
+  record_t entering;
+  record_t record_q[1:DEPTH];
+
+  always_comb begin
+    entering = '0;
+    entering.ord_active = ord_valid && !ord_rejected && !init_busy;
+    entering.ord_account = ord.account;
+    entering.exe_active = exe_valid && !exe_rejected && !init_busy;
+    entering.exe_account = exe.account;
+    entering.fill_on = exe.msg_type == EXEC_PARTIAL_FILL || exe.msg_type == EXEC_FILL;
+    entering.fill_sell = exe.side == SIDE_SELL;
+    entering.fill = {exe.last_price, exe.last_qty};
+  end
+
+  // Follow the records and take each lane's delta at stage 8
+  always_ff @(posedge clk) begin
+    record_q[1] <= entering;
+    for (int stage = 2; stage <= DEPTH; stage++) begin
+      record_q[stage] <= record_q[stage-1];
+    end
+    record_q[DELTA_STAGE+1].order_on <= record_q[DELTA_STAGE].ord_active && risk_check;
+    record_q[DELTA_STAGE+1].order_sell <= order_sell;
+    record_q[DELTA_STAGE+1].reserve <= reserve_delta;
+    record_q[DELTA_STAGE+1].exec_sell <= exec_sell;
+    record_q[DELTA_STAGE+1].release_main <= exec_apply ? release_notional : '0;
+    record_q[DELTA_STAGE+1].release_alt <= exec_apply ? release_notional_alt : '0;
+    record_q[DELTA_STAGE+1].alt_on <= exec_apply ? release_alt_on : '0;
+    if (rst) begin
+      for (int stage = 1; stage <= DEPTH; stage++) begin
+        record_q[stage].ord_active <= 1'b0;
+        record_q[stage].exe_active <= 1'b0;
+      end
+    end
+  end
+
+  // Ledger of every account as the records have changed it, one record at a time
+  notional_t reserved_buy[NUM_ACCOUNTS];
+  notional_t reserved_sell[NUM_ACCOUNTS];
+  notional_t released_buy[NUM_ACCOUNTS];
+  notional_t released_sell[NUM_ACCOUNTS];
+  notional_t net[NUM_ACCOUNTS];
+  logic accept_one_q;
+  logic accept_two_q;
+
+  record_t at_ledger;
+  logic accepted;
+  logic order_ok;
+  logic exec_ok;
+  logic [ACCOUNT_INDEX_W-1:0] order_account;
+  logic [ACCOUNT_INDEX_W-1:0] exec_account;
+  logic order_write;
+  logic exec_write;
+  logic alt;
+  notional_t release_amount;
+  account_order_t order_expected;
+  account_exec_t exec_expected;
+
+  // Apply the record at L: its report first, then its order
+  always_comb begin
+    at_ledger = record_q[DEPTH];
+    accepted = ord_accept && at_ledger.ord_active;
+    order_ok = at_ledger.ord_account < ACCOUNT_FIELD_W'(NUM_ACCOUNTS);
+    exec_ok = at_ledger.exe_account < ACCOUNT_FIELD_W'(NUM_ACCOUNTS);
+    order_account = at_ledger.ord_account[ACCOUNT_INDEX_W-1:0];
+    exec_account = at_ledger.exe_account[ACCOUNT_INDEX_W-1:0];
+    order_write = accepted && at_ledger.order_on && order_ok;
+    exec_write = at_ledger.exe_active && exec_ok;
+
+    alt = (at_ledger.alt_on[0] && accept_one_q) || (at_ledger.alt_on[1] && accept_two_q);
+    release_amount = nwiden(alt ? at_ledger.release_alt : at_ledger.release_main);
+
+    exec_expected.released_buy = released_buy[exec_account]
+        + (at_ledger.exec_sell ? '0 : release_amount);
+    exec_expected.released_sell = released_sell[exec_account]
+        + (at_ledger.exec_sell ? release_amount : '0);
+    exec_expected.net = net[exec_account];
+    if (at_ledger.fill_on) begin
+      exec_expected.net = at_ledger.fill_sell ? net[exec_account] - nwiden(at_ledger.fill)
+          : net[exec_account] + nwiden(at_ledger.fill);
+    end
+    exec_expected.gross = '0;
+
+    order_expected.reserved_buy = reserved_buy[order_account]
+        + (at_ledger.order_sell ? '0 : nwiden(at_ledger.reserve));
+    order_expected.reserved_sell = reserved_sell[order_account]
+        + (at_ledger.order_sell ? nwiden(at_ledger.reserve) : '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      accept_one_q <= 1'b0;
+      accept_two_q <= 1'b0;
+      for (int a = 0; a < int'(NUM_ACCOUNTS); a++) begin
+        reserved_buy[a]  <= '0;
+        reserved_sell[a] <= '0;
+        released_buy[a]  <= '0;
+        released_sell[a] <= '0;
+        net[a]           <= '0;
+      end
+    end else begin
+      accept_one_q <= accepted;
+      accept_two_q <= accept_one_q;
+      if (exec_write) begin
+        released_buy[exec_account]  <= exec_expected.released_buy;
+        released_sell[exec_account] <= exec_expected.released_sell;
+        net[exec_account]           <= exec_expected.net;
+      end
+      if (order_write) begin
+        reserved_buy[order_account]  <= order_expected.reserved_buy;
+        reserved_sell[order_account] <= order_expected.reserved_sell;
+      end
+    end
+  end
+
+  // Properties: what L writes is the ledger before it plus this record's own delta
+  always_comb begin
+    if (started && !rst) begin
+      assert (dut.ledger_event.order_account == order_write);
+      assert (dut.ledger_event.exec_account == exec_write);
+      if (order_write) begin
+        assert (dut.u_ledger.account_order_index == order_account);
+        assert (dut.ledger_event.account_order == order_expected);
+      end
+      if (exec_write) begin
+        assert (dut.u_ledger.account_exec_index == exec_account);
+        assert (dut.ledger_event.account_exec.released_buy == exec_expected.released_buy);
+        assert (dut.ledger_event.account_exec.released_sell == exec_expected.released_sell);
+        assert (dut.ledger_event.account_exec.net == exec_expected.net);
+      end
+    end
+  end
+
+endmodule
