@@ -17,13 +17,17 @@ MUTANTS = ROOT / "dv" / "mutants.tsv"
 BUILD_LIST = ROOT / "rtl" / "szp_large.f"
 SMALL_PARAMETERS = "-GNUM_SESSIONS=1 -GNUM_ACCOUNTS=256 -GNUM_INSTRUMENTS=4096 -GNUM_HANDLES=8192"
 
-# SymbiYosys proofs: name, .sby file, task
+# SymbiYosys proofs: name, .sby file, task, time limit in seconds
 PROOFS = [
-    ("fifo_flop_4", "szp_fifo.sby", "flop_4"),
-    ("fifo_flop_5", "szp_fifo.sby", "flop_5"),
-    ("fifo_ram_4", "szp_fifo.sby", "ram_4"),
-    ("fifo_ram_5", "szp_fifo.sby", "ram_5"),
-    ("order_free_list_4", "szp_order_free_list.sby", "handles_4"),
+    ("exposure_forwarding", "szp_exposure.sby", "bmc", 900),
+    ("config_epoch", "szp_config_epoch.sby", "bmc", 900),
+    ("fifo_flop_4", "szp_fifo.sby", "flop_4", 300),
+    ("fifo_flop_5", "szp_fifo.sby", "flop_5", 300),
+    ("fifo_ram_4", "szp_fifo.sby", "ram_4", 300),
+    ("fifo_ram_5", "szp_fifo.sby", "ram_5", 300),
+    ("order_free_list_4", "szp_order_free_list.sby", "handles_4", 300),
+    ("egress_queue_3", "szp_egress_queue.sby", "depth_3", 300),
+    ("lookup_freelist_4", "szp_lookup_freelist.sby", "handles_4", 300),
 ]
 
 # Mutant equivalence with eqy: mutant id, top module, parameters
@@ -66,12 +70,12 @@ def sby_result(workdir):
     return "PASS", f"bounded, depth {depth.group(1) if depth else 20}, {engine}"
 
 
-def run_command(command, cwd):
+def run_command(command, cwd, timeout=TIMEOUT):
     """Run a tool in its own process group, so that a time-out stops its solvers too."""
     process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        output, _ = process.communicate(timeout=TIMEOUT)
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
@@ -79,16 +83,16 @@ def run_command(command, cwd):
     return process.returncode, output
 
 
-def run_proof(build_dir, name, sby_file, task):
+def run_proof(build_dir, name, sby_file, task, timeout):
     prefix = build_dir / "sby" / sby_file.removesuffix(".sby")
     workdir = Path(f"{prefix}_{task}")
     command = ["sby", "-f", "--prefix", str(prefix), sby_file, task]
     start = time.monotonic()
     try:
-        run_command(command, FORMAL)
+        run_command(command, FORMAL, timeout)
         outcome, detail = sby_result(workdir)
     except subprocess.TimeoutExpired:
-        outcome, detail = "TIMEOUT", f"over {TIMEOUT} s"
+        outcome, detail = "TIMEOUT", f"over {timeout} s"
     except FileNotFoundError:
         outcome, detail = "ERROR", "sby not found"
     return name, outcome, detail, time.monotonic() - start

@@ -6,7 +6,8 @@ module szp_config_epoch_formal
     parameter int unsigned NUM_SESSIONS = 2,
     parameter int unsigned NUM_ACCOUNTS = 2,
     parameter int unsigned NUM_INSTRUMENTS = 2,
-    parameter int unsigned NUM_HANDLES = 8
+    parameter int unsigned NUM_HANDLES = 8,
+    parameter bit CHECK_READS = 1'b1
 ) (
     input logic clk,
     input logic rst,
@@ -426,8 +427,11 @@ module szp_config_epoch_formal
       if (landed && commit_seen) assert (32'(since_commit) >= HOLD_END);
       if (landed) assert (stage_pending && !commit_fire);
 
+      // A staging write is tagged with the epoch after the last commit
+      if (landed) assert (u_config.access_tag == committed_count + 1'b1);
+
       // Every read returns the version of the epoch it carries
-      for (int t = 0; t < 4; t++) begin
+      for (int t = 0; t < 4 && CHECK_READS; t++) begin
         if (read_expect[t].valid) assert (read_expect[t].known);
         if (expect_q[t][READ_LATENCY-1].valid) begin
           assert (read_data[t] == expect_q[t][READ_LATENCY-1].data);

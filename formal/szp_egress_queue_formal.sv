@@ -17,8 +17,9 @@ module szp_egress_queue_formal
     input logic m_tready
 );
   localparam int unsigned BEAT_INDEX_W = $clog2(RECORD_BEATS);
-  localparam int unsigned MIN_LEAD = 2;
-  localparam int unsigned MAX_LEAD = DECISION_LATENCY;
+  // Hand-off comes 12 to 15 cycles after completion and the launch 20 cycles after it
+  localparam int unsigned MIN_LEAD = DECISION_LATENCY - STAGE_HANDOFF - 4;
+  localparam int unsigned MAX_LEAD = DECISION_LATENCY - STAGE_HANDOFF - 1;
   localparam int unsigned WINDOW_LAST = RECORD_BEATS + 1;
   localparam int unsigned MODEL_W = $clog2(DEPTH + 2);
 

@@ -242,3 +242,38 @@ module szp_epoch_proof_chk
   end
 
 endmodule
+
+bind szp_gate szp_epoch_proof_chk #(
+    .NUM_SESSIONS   (NUM_SESSIONS),
+    .NUM_ACCOUNTS   (NUM_ACCOUNTS),
+    .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+) u_epoch_proof_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .s_tvalid        (s_ord_tvalid),
+    .s_tready        (s_ord_tready),
+    .s_tlast         (s_ord_tlast),
+    .slot_ord_valid  (slot.ord_valid),
+    .slot_gate_cancel(slot.ord.flags[FLAG_GATE_CANCEL]),
+    .slot_session    (slot.session),
+    .slot_epoch      (slot.ord_epoch),
+    .commit          (commit_pulse),
+    .load_low        (u_config.write_epoch_low),
+    .load_high       (u_config.write_epoch_high),
+    .load_value      (u_config.write_data),
+    .stage_start     (u_config.write_stage_command && u_config.write_data == 32'd1),
+    .stage_table     (u_config.stage_table[TABLE_SEL_W-1:0]),
+    .stage_index     (u_config.stage_index),
+    .stage_entry     (u_config.stage_entry),
+    .stage_busy      (u_config.stage_busy),
+    .access_write    (u_config.access_write),
+    .access_grant    (u_config.access_grant),
+    .read_enable     ({u_config.global_limits.rd_en, session_limits.rd_en, instrument_limits.rd_en,
+                       account_limits.rd_en}),
+    .read_index      ({u_config.global_limits.rd_index, session_limits.rd_index,
+                       instrument_limits.rd_index, account_limits.rd_index}),
+    .read_epoch      ({u_config.global_limits.rd_epoch, session_limits.rd_epoch,
+                       instrument_limits.rd_epoch, account_limits.rd_epoch}),
+    .read_data       ({u_config.global_limits.rd_data, session_limits.rd_data,
+                       instrument_limits.rd_data, account_limits.rd_data})
+);

@@ -203,3 +203,35 @@ module szp_exposure_proof_chk
               exec_expected.released_buy, exec_expected.released_sell, exec_expected.net);
 
 endmodule
+
+bind szp_exposure szp_exposure_proof_chk #(
+    .NUM_ACCOUNTS(NUM_ACCOUNTS)
+) u_exposure_proof_chk (
+    .clk                 (clk),
+    .rst                 (rst),
+    .init_busy           (init_busy),
+    .ord_valid           (slot.ord_valid),
+    .ord_reason          (slot.ord_reason),
+    .ord_account         (slot.ord.account),
+    .exe_valid           (slot.exe_valid),
+    .exe_reason          (slot.exe_reason),
+    .exe_account         (slot.exe.account),
+    .exe_type            (slot.exe.msg_type),
+    .exe_side            (slot.exe.side),
+    .fill_notional       (fill_notional),
+    .risk_check          (order_ctx.risk_check),
+    .order_sell          (order_ctx.sell),
+    .reserve_delta       (order_ctx.reserve_delta),
+    .exec_apply          (exec_delta.apply),
+    .exec_sell           (exec_delta.sell),
+    .release_notional    (exec_delta.release_notional),
+    .release_alt_on      (exec_delta.release_alt_on),
+    .release_notional_alt(exec_delta.release_notional_alt),
+    .ord_accept          (ledger.ord_accept),
+    .order_write         (ledger_event.order_account),
+    .order_index         (stage_q[WINDOW].ord_account[ACCOUNT_INDEX_W-1:0]),
+    .order_data          (ledger_event.account_order),
+    .exec_write          (ledger_event.exec_account),
+    .exec_index          (stage_q[WINDOW].exe_account[ACCOUNT_INDEX_W-1:0]),
+    .exec_data           (ledger_event.account_exec)
+);
