@@ -20,7 +20,8 @@ SMALL_PARAMETERS = "-GNUM_SESSIONS=1 -GNUM_ACCOUNTS=256 -GNUM_INSTRUMENTS=4096 -
 # SymbiYosys proofs: name, .sby file, task, time limit in seconds
 PROOFS = [
     ("exposure_forwarding", "szp_exposure.sby", "bmc", 900),
-    ("config_epoch", "szp_config_epoch.sby", "bmc", 900),
+    ("epoch_stamp", "szp_config_epoch.sby", "stamp", 600),
+    ("epoch_reads", "szp_config_epoch.sby", "reads", 900),
     ("fifo_flop_4", "szp_fifo.sby", "flop_4", 300),
     ("fifo_flop_5", "szp_fifo.sby", "flop_5", 300),
     ("fifo_ram_4", "szp_fifo.sby", "ram_4", 300),
