@@ -3,16 +3,22 @@ Formal proofs
 
 The formal harnesses in ``formal/`` prove properties of single units with
 SymbiYosys and show that two surviving mutants are equivalent to the tree. A
-harness drives the unit's inputs freely, keeps shadow state (an occupancy
-counter and one tracked entry) and states its properties as immediate
-assertions, because Yosys does not take implications or sequences.
+harness drives the unit's inputs freely, constrained only by what the
+interface specification guarantees, keeps shadow state (an occupancy counter,
+a reference queue, a serial ledger or one tracked entry) and states its
+properties as immediate assertions, because Yosys does not take implications
+or sequences. The properties of the exposure and epoch proofs are also
+written as concurrent assertions in ``szp_exposure_proof_chk`` and
+``szp_epoch_proof_chk``, which are bound into every top-level simulation.
 
 Running the proofs
 ------------------
 
-``make formal`` runs ``formal/run_formal.py`` on two cores. Each proof has a
-limit of 300 s, and the target fails on a failed, undecided or timed-out proof
-and on a tool that cannot be run. The summary gives each proof's outcome, its
+``make formal`` runs ``formal/run_formal.py`` on two cores. Each proof has its
+own time limit (300 s unless the table in ``run_formal.py`` gives more), and
+the target fails on a failed, undecided or timed-out proof and on a tool that
+cannot be run. You can run single proofs with ``--only``, for example
+``python3 formal/run_formal.py --build-dir build/formal --only epoch_stamp``. The summary gives each proof's outcome, its
 engine and whether it is unbounded or bounded to a depth. CI runs the target
 after lint and elaboration.
 

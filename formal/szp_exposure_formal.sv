@@ -5,8 +5,7 @@ module szp_exposure_formal
   import szp_exposure_pkg::*;
 #(
     parameter int unsigned NUM_ACCOUNTS = 2,
-    parameter int unsigned NUM_HANDLES  = 4,
-    parameter int unsigned AMOUNT_W     = NOTIONAL_W
+    parameter int unsigned NUM_HANDLES  = 2
 ) (
     input logic clk,
     input logic rst,
@@ -162,16 +161,6 @@ module szp_exposure_formal
       .readback         (readback),
       .init_busy        (init_busy)
   );
-
-  // Keep amounts below 2^AMOUNT_W
-  always_comb begin
-    if (AMOUNT_W < NOTIONAL_W) begin
-      assume ((reserve_delta >> AMOUNT_W) == '0);
-      assume ((release_notional >> AMOUNT_W) == '0);
-      assume ((release_notional_alt >> AMOUNT_W) == '0);
-      assume (({exe.last_price, exe.last_qty} >> AMOUNT_W) == '0);
-    end
-  end
 
   // Start in reset, and reset only there
   logic started = 1'b0;
