@@ -101,6 +101,111 @@ It passes in about 100 s and is left out of ``make formal`` to keep the target
 short. You can run it with ``sby -f szp_order_free_list.sby handles_5`` in
 ``formal/``.
 
+Exposure forwarding
+~~~~~~~~~~~~~~~~~~~
+
+The exposure harness builds ``szp_exposure`` with two accounts and two
+positions entries and drives every input freely: the slot (an order and an
+execution report in every slot, which includes every interleaving of two
+sessions), the lookup results, the limits, the order table's reservation
+change and the execution lane's release at stage 8, and the accept at L. The
+fill multiplier is replaced by ``formal/szp_exposure_fill_free.sv``, which
+places price and quantity side by side with the multiplier's latency, so that
+any 96-bit fill notional can reach the ledger without a product in the
+solver. The ledger widths are fixed in ``szp_exposure_pkg`` and were not
+reduced.
+
+The harness keeps its own copy of each account's ledger, changed one record at
+a time in slot order, the execution report before the order of its slot. At L
+it takes the record's deltas as the lanes gave them at stage 8, the release
+variant chosen by the accepts of the one or two slots ahead, and states that:
+
+* the account reservation row is written exactly when the order is accepted
+  with a risk check and a known account, and the execution row exactly when
+  an active report has a known account,
+* the written reserved buy and sell notional equal the serial ledger plus this
+  order's reservation,
+* the written released buy and sell notional and the net notional equal the
+  serial ledger plus this report's release and fill.
+
+Because the serial ledger applies each accepted delta once, a forwarding path
+that loses, repeats or misplaces a delta of a record ahead gives a different
+value. The gross, the positions ledger and the verdicts are not part of the
+proof.
+
+Epochs
+~~~~~~
+
+The epoch harness builds ``szp_config`` with two sessions, two accounts and
+two instruments, two order framers and ``szp_issue``. The order streams, the
+hold, the audit hold and the register writes to ``COMMIT``, ``STAGE_TABLE``,
+``STAGE_INDEX``, ``STAGE_DATA`` and ``STAGE_CMD`` are free, so a commit and a
+staging write can come in any cycle relative to any beat. The epoch registers
+are not written. The harness reads the account, session and global tables at
+each order's slot and the instrument table three slots later, each with the
+epoch the slot carries. The tick check is replaced by
+``formal/szp_config_tick_free.sv``, which gives either verdict a cycle after
+its start.
+
+The harness counts the epoch in force from the commit handshakes (a commit at
+Tc counts for records completing from Tc+8), finds each record's completion
+from its beats, and follows one entry, chosen freely, with its two newest
+versions. The ``stamp`` task states that:
+
+* every completed order takes its slot within the slot rule and carries the
+  epoch in force at its completion,
+* a staging write lands only from Tc+40 after the last commit, never in a
+  commit cycle, and is tagged with the epoch after the last commit.
+
+The ``reads`` task adds that every read of the followed entry returns the
+version of the reader's epoch, and that this version has not been replaced.
+
+Egress queue
+~~~~~~~~~~~~
+
+The egress queue harness pushes records whose six beats carry an identity and
+the beat number. Pushes keep launch order one record time apart and come 5 to
+8 cycles ahead of their launch, as the hand-off does, and a gate cancel is
+inserted only while ``busy`` is low and no queued or later record launches
+within the next 7 cycles, as ``szp_egress`` offers its windows. A reference
+queue puts a gate cancel ahead of every record not yet started. The proof
+states that:
+
+* every beat belongs to the head of the reference queue, in order, with
+  ``tlast`` on the sixth,
+* a record starts only at the head and once, so none is lost, duplicated or
+  reordered,
+* ``count`` is the number of records not yet sent,
+* without a stall since the queue was last empty, a record starts exactly in
+  the cycle before its launch, so its first beat is shown at the launch.
+
+Positions index free list
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The free list harness sweeps every row once after reset, as the positions
+table does, then pops and returns freely. A pop takes a valid head (the first
+pop takes head 0 and a second pop in the same cycle head 1), and a return
+gives back an index given out. The proof states that:
+
+* ``count`` plus the indices given out is always ``NUM_HANDLES``,
+* every valid head is an index below ``NUM_HANDLES`` that is not given out,
+  and the two heads differ, so no index is handed out twice,
+* a free index is offered within two cycles, so none is lost.
+
+Checkers in simulation
+~~~~~~~~~~~~~~~~~~~~~~
+
+``szp_exposure_proof_chk`` is bound into ``szp_exposure`` and keeps the same
+serial account ledger at the build's size, taking the fill notional at stage 4
+from the multiplier. ``szp_epoch_proof_chk`` is bound into ``szp_gate``,
+counts the epoch in force from ``COMMIT`` and the epoch registers, checks the
+stamp of every client order at its slot against its completion on ``s_ord``,
+follows both versions of every entry of the four limit tables and checks
+every pipeline read and every staging write. Both are compiled into every
+top-level test through ``rtl/szp_sva.f``, and their binds sit in their own
+files, because the unit testbenches compile ``szp_common_bind.sv`` without
+them.
+
 Waived mutants
 ~~~~~~~~~~~~~~
 

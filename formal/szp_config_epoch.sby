@@ -4,23 +4,18 @@ reads
 
 [options]
 stamp: mode prove
+stamp: depth 8
 reads: mode bmc
 reads: depth 20
 
 [engines]
-stamp: abc pdr
+stamp: smtbmc yices
 reads: smtbmc bitwuzla
 
 [script]
 stamp: read_slang -D SYNTHESIS -G CHECK_READS=0 --top szp_config_epoch_formal szp_pkg.sv szp_axil_if.sv szp_cmd_if.sv szp_limit_read_if.sv szp_readback_if.sv szp_rec_if.sv szp_slot_if.sv szp_gate_cancel_if.sv szp_ram_1rw.sv szp_config_tick_free.sv szp_config_version_select.sv szp_config_limit_table.sv szp_config_epoch_counter.sv szp_config_epoch.sv szp_config_stage.sv szp_config_regs.sv szp_config.sv szp_framer.sv szp_issue.sv szp_config_epoch_formal.sv
 reads: read_slang -D SYNTHESIS --top szp_config_epoch_formal szp_pkg.sv szp_axil_if.sv szp_cmd_if.sv szp_limit_read_if.sv szp_readback_if.sv szp_rec_if.sv szp_slot_if.sv szp_gate_cancel_if.sv szp_ram_1rw.sv szp_config_tick_free.sv szp_config_version_select.sv szp_config_limit_table.sv szp_config_epoch_counter.sv szp_config_epoch.sv szp_config_stage.sv szp_config_regs.sv szp_config.sv szp_framer.sv szp_issue.sv szp_config_epoch_formal.sv
 prep -top szp_config_epoch_formal
-stamp: flatten
-stamp: memory_map
-stamp: opt -fast
-stamp: techmap
-stamp: opt -fast
-stamp: setundef -anyseq
 
 [files]
 ../rtl/pkg/szp_pkg.sv

@@ -440,4 +440,49 @@ module szp_config_epoch_formal
     end
   end
 
+  // Invariants that make the stamp proof inductive
+  localparam logic [3:0] STAGE_TAG_HIGH = 4'd4;
+  localparam logic [3:0] STAGE_FETCH = 4'd5;
+  localparam logic [3:0] STAGE_STORE = 4'd8;
+  localparam logic [3:0] STAGE_CHECK = 4'd1;
+
+  logic [SINCE_W-1:0] hold_left;
+  logic stage_tagged;
+  logic stage_writing;
+  assign hold_left = (commit_seen && 32'(since_commit) < HOLD_END) ? SINCE_W'(HOLD_END) - since_commit
+      : '0;
+  assign stage_writing = u_config.u_stage.writing && u_config.u_stage.state >= STAGE_CHECK
+      && u_config.u_stage.state <= STAGE_STORE;
+  assign stage_tagged = u_config.u_stage.writing && u_config.u_stage.state >= STAGE_FETCH
+      && u_config.u_stage.state <= STAGE_STORE;
+
+  always_comb begin
+    if (started && !rst) begin
+      assert (u_config.u_epoch.pending == commit_delay[COMMIT_DELAY-2:0]);
+      assert (u_config.u_epoch.u_current.low_full == &u_config.u_epoch.u_current.low);
+      assert (u_config.u_epoch.u_committed.low_full == &u_config.u_epoch.u_committed.low);
+      assert (u_config.u_epoch.current == epoch_in_force);
+      assert (u_config.u_epoch.committed == committed_count);
+      assert (32'(u_config.u_epoch.hold_count) == 32'(hold_left));
+      if (stage_writing) assert (stage_pending);
+      if (u_config.u_stage.state == STAGE_TAG_HIGH) begin
+        assert (u_config.u_stage.tag_low == {1'b0, committed_count[EPOCH_W/2-1:0]} + 1'b1);
+        assert (hold_left == '0);
+      end
+      if (stage_tagged) begin
+        assert (u_config.access_tag == committed_count + 1'b1);
+        assert (hold_left == '0);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_tracker
+    always_comb begin
+      if (started && !rst) begin
+        assert (g_framer[s].u_framer.beat == beat[s]);
+        assert (g_framer[s].u_framer.discard == discarding[s]);
+      end
+    end
+  end
+
 endmodule
