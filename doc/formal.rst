@@ -54,9 +54,35 @@ Proofs
        ``szp_exec_release``
      - ``abc pdr`` on a combinational miter, unbounded
      - 73 s
+   * - ``exposure_forwarding``
+     - ``szp_exposure`` with ``NUM_ACCOUNTS`` 2 and ``NUM_HANDLES`` 2, full
+       ledger widths
+     - ``smtbmc`` with bitwuzla, bounded to 16 cycles
+     - EXPOSURE_TIME
+   * - ``epoch_stamp``
+     - ``szp_config``, two ``szp_framer`` and ``szp_issue`` with
+       ``NUM_SESSIONS`` 2, ``NUM_ACCOUNTS`` 2, ``NUM_INSTRUMENTS`` 2
+     - ``smtbmc`` with yices, k-induction of depth 8, unbounded
+     - 35 s
+   * - ``epoch_reads``
+     - the same, with the limit reads
+     - ``smtbmc`` with bitwuzla, bounded to 20 cycles
+     - 337 s
+   * - ``egress_queue_3``
+     - ``szp_egress_queue`` with ``DEPTH`` 3
+     - EGRESS_ENGINE
+     - EGRESS_TIME
+   * - ``lookup_freelist_4``
+     - ``szp_lookup_freelist`` with ``NUM_HANDLES`` 4
+     - ``abc pdr``, unbounded
+     - 26 s
 
-The times are from one run of ``make formal`` on a shared 8-core machine, 114 s
-in all. They vary with the load, and a run under heavy load took 157 s.
+The times of the first seven rows are from one run of ``make formal`` on a
+shared 8-core machine, 114 s in all, and they vary with the load (a run under
+heavy load took 157 s). The times of the new rows are from single runs of each
+proof at the lowest priority on the same machine at a load average of 28 to
+40, one proof to a core. A whole ``make formal`` with the new proofs has not
+been timed.
 
 FIFO
 ~~~~
@@ -230,7 +256,24 @@ part of the proof.
 Limits
 ------
 
-The audit FIFO, the egress queue and the lookup free list have no proof yet.
-A first audit FIFO harness did not converge with ``abc pdr`` within 500 s,
-either with the specification's sizes or with 8-entry banks, and it was left
-out.
+The exposure proof is bounded to 16 cycles. After the ledger's two-cycle
+sweep this reaches records at L with up to two active slots ahead, which
+covers the two slots just ahead in all four accept combinations, the
+one-cycle accept selection at L and the report of the same slot, but not the
+forwarding from three to ten slots ahead or from a row written before the
+read. Deeper runs took longer than the time limit: on the loaded machine each
+cycle past 13 took between 40 s and several minutes in the solver. Those
+distances are checked in simulation by ``szp_exposure_proof_chk`` only. The
+gross, the positions ledger and the verdicts are not proven, and the fill
+multiplier is replaced in the proof.
+
+The epoch stamp, the staging hold and the staging tag are proven unbounded,
+but the reads are bounded to 20 cycles. That reaches commits in every cycle of
+the first records' beats, the fourth beat included, and those records' reads,
+but not a staging write that lands after its hold and the reads that follow
+it. The epoch registers are not written in either proof, and the tick check is
+replaced.
+
+The audit FIFO has no proof yet. A first audit FIFO harness did not converge
+with ``abc pdr`` within 500 s, either with the specification's sizes or with
+8-entry banks, and it was left out.

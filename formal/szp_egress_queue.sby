@@ -1,12 +1,16 @@
 [tasks]
 depth_3
 depth_6
+bmc_3 depth_3
 
 [options]
-mode prove
+~bmc_3: mode prove
+bmc_3: mode bmc
+bmc_3: depth 40
 
 [engines]
-abc pdr
+~bmc_3: abc pdr
+bmc_3: smtbmc bitwuzla
 
 [script]
 depth_6: read_slang -D SYNTHESIS -G DEPTH=6 --top szp_egress_queue_formal szp_pkg.sv szp_egress_queue.sv szp_egress_queue_formal.sv

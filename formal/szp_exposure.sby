@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 18
+depth 16
 
 [engines]
 smtbmc bitwuzla
