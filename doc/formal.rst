@@ -57,7 +57,7 @@ Proofs
    * - ``exposure_forwarding``
      - ``szp_exposure`` with ``NUM_ACCOUNTS`` 2 and ``NUM_HANDLES`` 2, full
        ledger widths
-     - ``smtbmc`` with bitwuzla, bounded to 16 cycles
+     - ``smtbmc`` with bitwuzla, bounded to 15 cycles
      - EXPOSURE_TIME
    * - ``epoch_stamp``
      - ``szp_config``, two ``szp_framer`` and ``szp_issue`` with
@@ -256,13 +256,15 @@ part of the proof.
 Limits
 ------
 
-The exposure proof is bounded to 16 cycles. After the ledger's two-cycle
-sweep this reaches records at L with up to two active slots ahead, which
-covers the two slots just ahead in all four accept combinations, the
-one-cycle accept selection at L and the report of the same slot, but not the
-forwarding from three to ten slots ahead or from a row written before the
-read. Deeper runs took longer than the time limit: on the loaded machine each
-cycle past 13 took between 40 s and several minutes in the solver. Those
+The exposure proof is bounded to 15 cycles. The ledger's sweep ends in the
+third cycle, so the first active slot reaches L in cycle 13, and the bound
+reaches records at L with one active slot ahead. That covers the report of the
+same slot, the slot one ahead in both outcomes and the one-cycle accept
+selection, but not the four accept combinations of the two slots ahead, the
+forwarding from three to ten slots ahead or a row written before the read. A
+run to 18 cycles checked cycle 14 after 4 minutes and did not finish cycle 15
+within its 900 s limit, because each cycle past 13 took from 40 s to several
+minutes in the solver on the loaded machine. Those
 distances are checked in simulation by ``szp_exposure_proof_chk`` only. The
 gross, the positions ledger and the verdicts are not proven, and the fill
 multiplier is replaced in the proof.

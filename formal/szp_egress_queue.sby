@@ -1,20 +1,18 @@
 [tasks]
+depth_2
 depth_3
 depth_6
-bmc_3 depth_3
 
 [options]
-~bmc_3: mode prove
-bmc_3: mode bmc
-bmc_3: depth 40
+mode prove
 
 [engines]
-~bmc_3: abc pdr
-bmc_3: smtbmc bitwuzla
+abc pdr
 
 [script]
 depth_6: read_slang -D SYNTHESIS -G DEPTH=6 --top szp_egress_queue_formal szp_pkg.sv szp_egress_queue.sv szp_egress_queue_formal.sv
 depth_3: read_slang -D SYNTHESIS -G DEPTH=3 --top szp_egress_queue_formal szp_pkg.sv szp_egress_queue.sv szp_egress_queue_formal.sv
+depth_2: read_slang -D SYNTHESIS -G DEPTH=2 --top szp_egress_queue_formal szp_pkg.sv szp_egress_queue.sv szp_egress_queue_formal.sv
 prep -top szp_egress_queue_formal
 flatten
 memory_map
