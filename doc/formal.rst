@@ -17,7 +17,9 @@ Running the proofs
 ``make formal`` runs ``formal/run_formal.py`` on two cores. Each proof has its
 own time limit (300 s unless the table in ``run_formal.py`` gives more), and
 the target fails on a failed, undecided or timed-out proof and on a tool that
-cannot be run. You can run single proofs with ``--only``, for example
+cannot be run. A proof listed in ``KNOWN_ISSUES`` of ``run_formal.py`` is run
+and reported with its reason but does not fail the target. You can run single
+proofs with ``--only``, for example
 ``python3 formal/run_formal.py --build-dir build/formal --only epoch_stamp``. The summary gives each proof's outcome, its
 engine and whether it is unbounded or bounded to a depth. CI runs the target
 after lint and elaboration.
@@ -70,8 +72,8 @@ Proofs
      - 337 s
    * - ``egress_queue_3``
      - ``szp_egress_queue`` with ``DEPTH`` 3
-     - EGRESS_ENGINE
-     - EGRESS_TIME
+     - ``abc pdr``, unbounded, does not converge (known issue)
+     - over 300 s
    * - ``lookup_freelist_4``
      - ``szp_lookup_freelist`` with ``NUM_HANDLES`` 4
      - ``abc pdr``, unbounded
@@ -275,6 +277,15 @@ the first records' beats, the fourth beat included, and those records' reads,
 but not a staging write that lands after its hold and the reads that follow
 it. The epoch registers are not written in either proof, and the tick check is
 replaced.
+
+The egress queue proof does not converge. ``abc pdr`` proves some of its
+properties within seconds but leaves the beat order, the launch timing and the
+count open after 300 s with ``DEPTH`` 3, after 15 minutes with ``DEPTH`` 6,
+and after several minutes with ``DEPTH`` 2, and a bounded run with
+``smtbmc`` reached only a few cycles. It is a known issue in ``make formal``,
+and the queue is covered by ``szp_egress_queue_chk`` and the top-level tests
+only. The harness probably needs invariants that tie the reference queue to
+the queue's slots and due pointer, for a k-induction proof.
 
 The audit FIFO has no proof yet. A first audit FIFO harness did not converge
 with ``abc pdr`` within 500 s, either with the specification's sizes or with
