@@ -232,7 +232,10 @@ follows both versions of every entry of the four limit tables and checks
 every pipeline read and every staging write. Both are compiled into every
 top-level test through ``rtl/szp_sva.f``, and their binds sit in their own
 files, because the unit testbenches compile ``szp_common_bind.sv`` without
-them.
+them. Verilator lint of both builds with the checkers is clean. No top-level
+test with these checkers had finished at the time of writing, because the
+testbench builds had not completed, so the checkers have not yet been shown to
+pass in simulation.
 
 Waived mutants
 ~~~~~~~~~~~~~~
