@@ -59,8 +59,8 @@ Proofs
    * - ``exposure_forwarding``
      - ``szp_exposure`` with ``NUM_ACCOUNTS`` 2 and ``NUM_HANDLES`` 2, full
        ledger widths
-     - ``smtbmc`` with bitwuzla, bounded to 15 cycles
-     - EXPOSURE_TIME
+     - ``smtbmc`` with bitwuzla, bounded to 15 cycles (known issue)
+     - over 900 s
    * - ``epoch_stamp``
      - ``szp_config``, two ``szp_framer`` and ``szp_issue`` with
        ``NUM_SESSIONS`` 2, ``NUM_ACCOUNTS`` 2, ``NUM_INSTRUMENTS`` 2
@@ -269,7 +269,10 @@ selection, but not the four accept combinations of the two slots ahead, the
 forwarding from three to ten slots ahead or a row written before the read. A
 run to 18 cycles checked cycle 14 after 4 minutes and did not finish cycle 15
 within its 900 s limit, because each cycle past 13 took from 40 s to several
-minutes in the solver on the loaded machine. Those
+minutes in the solver on the loaded machine. The run bounded to 15 cycles then
+did not finish within 900 s either, most of it spent in elaboration at a load
+average of about 32, so it is a known issue in ``make formal`` until it is
+timed on a quieter machine. Those
 distances are checked in simulation by ``szp_exposure_proof_chk`` only. The
 gross, the positions ledger and the verdicts are not proven, and the fill
 multiplier is replaced in the proof.
