@@ -3,16 +3,24 @@ Formal proofs
 
 The formal harnesses in ``formal/`` prove properties of single units with
 SymbiYosys and show that two surviving mutants are equivalent to the tree. A
-harness drives the unit's inputs freely, keeps shadow state (an occupancy
-counter and one tracked entry) and states its properties as immediate
-assertions, because Yosys does not take implications or sequences.
+harness drives the unit's inputs freely, constrained only by what the
+interface specification guarantees, keeps shadow state (an occupancy counter,
+a reference queue, a serial ledger or one tracked entry) and states its
+properties as immediate assertions, because Yosys does not take implications
+or sequences. The properties of the exposure and epoch proofs are also
+written as concurrent assertions in ``szp_exposure_proof_chk`` and
+``szp_epoch_proof_chk``, which are bound into every top-level simulation.
 
 Running the proofs
 ------------------
 
-``make formal`` runs ``formal/run_formal.py`` on two cores. Each proof has a
-limit of 300 s, and the target fails on a failed, undecided or timed-out proof
-and on a tool that cannot be run. The summary gives each proof's outcome, its
+``make formal`` runs ``formal/run_formal.py`` on two cores. Each proof has its
+own time limit (300 s unless the table in ``run_formal.py`` gives more), and
+the target fails on a failed, undecided or timed-out proof and on a tool that
+cannot be run. A proof listed in ``KNOWN_ISSUES`` of ``run_formal.py`` is run
+and reported with its reason but does not fail the target. You can run single
+proofs with ``--only``, for example
+``python3 formal/run_formal.py --build-dir build/formal --only epoch_stamp``. The summary gives each proof's outcome, its
 engine and whether it is unbounded or bounded to a depth. CI runs the target
 after lint and elaboration.
 
@@ -48,9 +56,35 @@ Proofs
        ``szp_exec_release``
      - ``abc pdr`` on a combinational miter, unbounded
      - 73 s
+   * - ``exposure_forwarding``
+     - ``szp_exposure`` with ``NUM_ACCOUNTS`` 2 and ``NUM_HANDLES`` 2, full
+       ledger widths
+     - ``smtbmc`` with bitwuzla, bounded to 15 cycles (known issue)
+     - over 900 s
+   * - ``epoch_stamp``
+     - ``szp_config``, two ``szp_framer`` and ``szp_issue`` with
+       ``NUM_SESSIONS`` 2, ``NUM_ACCOUNTS`` 2, ``NUM_INSTRUMENTS`` 2
+     - ``smtbmc`` with yices, k-induction of depth 8, unbounded
+     - 35 s
+   * - ``epoch_reads``
+     - the same, with the limit reads
+     - ``smtbmc`` with bitwuzla, bounded to 20 cycles
+     - 337 s
+   * - ``egress_queue_3``
+     - ``szp_egress_queue`` with ``DEPTH`` 3
+     - ``abc pdr``, unbounded, does not converge (known issue)
+     - over 300 s
+   * - ``lookup_freelist_4``
+     - ``szp_lookup_freelist`` with ``NUM_HANDLES`` 4
+     - ``abc pdr``, unbounded
+     - 26 s
 
-The times are from one run of ``make formal`` on a shared 8-core machine, 114 s
-in all. They vary with the load, and a run under heavy load took 157 s.
+The times of the first seven rows are from one run of ``make formal`` on a
+shared 8-core machine, 114 s in all, and they vary with the load (a run under
+heavy load took 157 s). The times of the new rows are from single runs of each
+proof at the lowest priority on the same machine at a load average of 28 to
+40, one proof to a core. A whole ``make formal`` with the new proofs has not
+been timed.
 
 FIFO
 ~~~~
@@ -95,6 +129,114 @@ It passes in about 100 s and is left out of ``make formal`` to keep the target
 short. You can run it with ``sby -f szp_order_free_list.sby handles_5`` in
 ``formal/``.
 
+Exposure forwarding
+~~~~~~~~~~~~~~~~~~~
+
+The exposure harness builds ``szp_exposure`` with two accounts and two
+positions entries and drives every input freely: the slot (an order and an
+execution report in every slot, which includes every interleaving of two
+sessions), the lookup results, the limits, the order table's reservation
+change and the execution lane's release at stage 8, and the accept at L. The
+fill multiplier is replaced by ``formal/szp_exposure_fill_free.sv``, which
+places price and quantity side by side with the multiplier's latency, so that
+any 96-bit fill notional can reach the ledger without a product in the
+solver. The ledger widths are fixed in ``szp_exposure_pkg`` and were not
+reduced.
+
+The harness keeps its own copy of each account's ledger, changed one record at
+a time in slot order, the execution report before the order of its slot. At L
+it takes the record's deltas as the lanes gave them at stage 8, the release
+variant chosen by the accepts of the one or two slots ahead, and states that:
+
+* the account reservation row is written exactly when the order is accepted
+  with a risk check and a known account, and the execution row exactly when
+  an active report has a known account,
+* the written reserved buy and sell notional equal the serial ledger plus this
+  order's reservation,
+* the written released buy and sell notional and the net notional equal the
+  serial ledger plus this report's release and fill.
+
+Because the serial ledger applies each accepted delta once, a forwarding path
+that loses, repeats or misplaces a delta of a record ahead gives a different
+value. The gross, the positions ledger and the verdicts are not part of the
+proof.
+
+Epochs
+~~~~~~
+
+The epoch harness builds ``szp_config`` with two sessions, two accounts and
+two instruments, two order framers and ``szp_issue``. The order streams, the
+hold, the audit hold and the register writes to ``COMMIT``, ``STAGE_TABLE``,
+``STAGE_INDEX``, ``STAGE_DATA`` and ``STAGE_CMD`` are free, so a commit and a
+staging write can come in any cycle relative to any beat. The epoch registers
+are not written. The harness reads the account, session and global tables at
+each order's slot and the instrument table three slots later, each with the
+epoch the slot carries. The tick check is replaced by
+``formal/szp_config_tick_free.sv``, which gives either verdict a cycle after
+its start.
+
+The harness counts the epoch in force from the commit handshakes (a commit at
+Tc counts for records completing from Tc+8), finds each record's completion
+from its beats, and follows one entry, chosen freely, with its two newest
+versions. The ``stamp`` task states that:
+
+* every completed order takes its slot within the slot rule and carries the
+  epoch in force at its completion,
+* a staging write lands only from Tc+40 after the last commit, never in a
+  commit cycle, and is tagged with the epoch after the last commit.
+
+The ``reads`` task adds that every read of the followed entry returns the
+version of the reader's epoch, and that this version has not been replaced.
+
+Egress queue
+~~~~~~~~~~~~
+
+The egress queue harness pushes records whose six beats carry an identity and
+the beat number. Pushes keep launch order one record time apart and come 5 to
+8 cycles ahead of their launch, as the hand-off does, and a gate cancel is
+inserted only while ``busy`` is low and no queued or later record launches
+within the next 7 cycles, as ``szp_egress`` offers its windows. A reference
+queue puts a gate cancel ahead of every record not yet started. The proof
+states that:
+
+* every beat belongs to the head of the reference queue, in order, with
+  ``tlast`` on the sixth,
+* a record starts only at the head and once, so none is lost, duplicated or
+  reordered,
+* ``count`` is the number of records not yet sent,
+* without a stall since the queue was last empty, a record starts exactly in
+  the cycle before its launch, so its first beat is shown at the launch.
+
+Positions index free list
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The free list harness sweeps every row once after reset, as the positions
+table does, then pops and returns freely. A pop takes a valid head (the first
+pop takes head 0 and a second pop in the same cycle head 1), and a return
+gives back an index given out. The proof states that:
+
+* ``count`` plus the indices given out is always ``NUM_HANDLES``,
+* every valid head is an index below ``NUM_HANDLES`` that is not given out,
+  and the two heads differ, so no index is handed out twice,
+* a free index is offered within two cycles, so none is lost.
+
+Checkers in simulation
+~~~~~~~~~~~~~~~~~~~~~~
+
+``szp_exposure_proof_chk`` is bound into ``szp_exposure`` and keeps the same
+serial account ledger at the build's size, taking the fill notional at stage 4
+from the multiplier. ``szp_epoch_proof_chk`` is bound into ``szp_gate``,
+counts the epoch in force from ``COMMIT`` and the epoch registers, checks the
+stamp of every client order at its slot against its completion on ``s_ord``,
+follows both versions of every entry of the four limit tables and checks
+every pipeline read and every staging write. Both are compiled into every
+top-level test through ``rtl/szp_sva.f``, and their binds sit in their own
+files, because the unit testbenches compile ``szp_common_bind.sv`` without
+them. Verilator lint of both builds with the checkers is clean. No top-level
+test with these checkers had finished at the time of writing, because the
+testbench builds had not completed, so the checkers have not yet been shown to
+pass in simulation.
+
 Waived mutants
 ~~~~~~~~~~~~~~
 
@@ -119,7 +261,38 @@ part of the proof.
 Limits
 ------
 
-The audit FIFO, the egress queue and the lookup free list have no proof yet.
-A first audit FIFO harness did not converge with ``abc pdr`` within 500 s,
-either with the specification's sizes or with 8-entry banks, and it was left
-out.
+The exposure proof is bounded to 15 cycles. The ledger's sweep ends in the
+third cycle, so the first active slot reaches L in cycle 13, and the bound
+reaches records at L with one active slot ahead. That covers the report of the
+same slot, the slot one ahead in both outcomes and the one-cycle accept
+selection, but not the four accept combinations of the two slots ahead, the
+forwarding from three to ten slots ahead or a row written before the read. A
+run to 18 cycles checked cycle 14 after 4 minutes and did not finish cycle 15
+within its 900 s limit, because each cycle past 13 took from 40 s to several
+minutes in the solver on the loaded machine. The run bounded to 15 cycles then
+did not finish within 900 s either, most of it spent in elaboration at a load
+average of about 32, so it is a known issue in ``make formal`` until it is
+timed on a quieter machine. Those
+distances are checked in simulation by ``szp_exposure_proof_chk`` only. The
+gross, the positions ledger and the verdicts are not proven, and the fill
+multiplier is replaced in the proof.
+
+The epoch stamp, the staging hold and the staging tag are proven unbounded,
+but the reads are bounded to 20 cycles. That reaches commits in every cycle of
+the first records' beats, the fourth beat included, and those records' reads,
+but not a staging write that lands after its hold and the reads that follow
+it. The epoch registers are not written in either proof, and the tick check is
+replaced.
+
+The egress queue proof does not converge. ``abc pdr`` proves some of its
+properties within seconds but leaves the beat order, the launch timing and the
+count open after 300 s with ``DEPTH`` 3, after 15 minutes with ``DEPTH`` 6,
+and after several minutes with ``DEPTH`` 2, and a bounded run with
+``smtbmc`` reached only a few cycles. It is a known issue in ``make formal``,
+and the queue is covered by ``szp_egress_queue_chk`` and the top-level tests
+only. The harness probably needs invariants that tie the reference queue to
+the queue's slots and due pointer, for a k-induction proof.
+
+The audit FIFO has no proof yet. A first audit FIFO harness did not converge
+with ``abc pdr`` within 500 s, either with the specification's sizes or with
+8-entry banks, and it was left out.
