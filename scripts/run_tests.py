@@ -33,6 +33,10 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique", "--x-assign", "unique",
 ]
 
+# Line, branch and user coverage, asked for by --coverage. Verilator counts the
+# instances of a module together, so a test's coverage.dat stays small.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
 # C++ optimization by build group. Keep -O2 for the unit testbenches too: -O1
 # compiled the configuration testbenches in 0.58 of the time but took longer
 # than -O2 on the class file of the kill testbench.
@@ -110,7 +114,7 @@ def prune(obj, keep):
             path.unlink()
 
 
-def build_binary(key, root, build_dir, jobs, log_lock, keep_objects):
+def build_binary(key, root, build_dir, jobs, log_lock, keep_objects, coverage):
     """Verilate one (top, file list, build) and return the binary path or None."""
     top, filelist, build = key
     label = f"{build}-{top}-{Path(filelist).with_suffix('').as_posix().replace('/', '_')}"
@@ -119,7 +123,8 @@ def build_binary(key, root, build_dir, jobs, log_lock, keep_objects):
     binary = obj / top
     log = obj / "build.log"
     level = OPT_LEVELS[build]
-    command = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", f"OPT_FAST={level}",
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    command = ["verilator", *flags, "-MAKEFLAGS", f"OPT_FAST={level}",
                "-MAKEFLAGS", f"OPT_GLOBAL={level}", "-j", str(jobs), "--top-module", top,
                "-Mdir", str(obj), "-o", top]
     for design_list in DESIGN_LISTS[build]:
@@ -180,17 +185,42 @@ def judge(test, returncode, output):
         test.outcome, test.detail = "passed", ""
 
 
-def run_test(test, binary, root, build_dir):
+def keep_point(line):
+    """Keep the RTL's line and branch points and every user and covergroup point."""
+    if not line.startswith("C '"):
+        return True
+    fields = dict(part.split("\x02", 1) for part in line[3:].rsplit("'", 1)[0].split("\x01")
+                  if "\x02" in part)
+    kind = fields.get("t", "")
+    if kind in ("user", "covergroup"):
+        return True
+    path = fields.get("f", "")
+    return path.startswith("rtl/") and not path.startswith("rtl/sva/")
+
+
+def trim_coverage(path):
+    """Drop the testbench's and the simulator library's line and branch points."""
+    if not path.exists():
+        return
+    lines = path.read_text(errors="replace").splitlines()
+    path.write_text("".join(line + "\n" for line in lines if keep_point(line)))
+
+
+def run_test(test, binary, root, build_dir, coverage):
     """Run one test binary with its plusargs and a fixed seed."""
     run_dir = build_dir / "runs" / test.name
     run_dir.mkdir(parents=True, exist_ok=True)
     log = run_dir / "run.log"
+    coverage_file = run_dir / "coverage.dat"
+    coverage_file.unlink(missing_ok=True)
     seeds = [arg.split("=", 1)[1] for arg in test.plusargs if arg.startswith("+seed=")]
     seed = seeds[0] if seeds else str(default_seed(test.name))
     command = [str(binary), f"+test={test.name}", f"+verilator+seed+{seed}",
                "+verilator+rand+reset+2", "+szp_ram_random_init"]
     if not seeds:
         command.append(f"+seed={seed}")
+    if coverage:
+        command.append(f"+verilator+coverage+file+{coverage_file}")
     command += test.plusargs
     (run_dir / "command").write_text(" ".join(command) + "\n")
 
@@ -205,6 +235,8 @@ def run_test(test, binary, root, build_dir):
             process.wait()
             returncode = None
     test.seconds = time.monotonic() - start
+    if coverage:
+        trim_coverage(coverage_file)
     output = log.read_text(errors="replace")
     if returncode is None:
         test.outcome, test.detail = "timeout", f"no end within {test.timeout} s"
@@ -224,6 +256,9 @@ def main():
     parser.add_argument("--results", help="write name, outcome, seconds and detail here")
     parser.add_argument("--keep-objects", action="store_true",
                         help="keep the generated sources and objects of each build")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and user coverage and write "
+                             "runs/<test>/coverage.dat")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -270,7 +305,7 @@ def main():
         elif not binary.exists():
             test.outcome, test.detail = "failed", f"missing binary {binary}"
         else:
-            output = run_test(test, binary, root, build_dir)
+            output = run_test(test, binary, root, build_dir, args.coverage)
         with lock:
             done[0] += 1
             note = f" ({test.detail})" if test.detail else ""
@@ -292,7 +327,7 @@ def main():
     def build_and_queue(key):
         try:
             binaries[key] = build_binary(key, root, build_dir, jobs_each, lock,
-                                         args.keep_objects)
+                                         args.keep_objects, args.coverage)
         finally:
             with waiting:
                 binaries.setdefault(key, None)
