@@ -25,3 +25,9 @@ rtl/sva/szp_lookup_ai_chk.sv
 rtl/sva/szp_lookup_chk.sv
 rtl/sva/szp_kill_chk.sv
 rtl/sva/szp_kill_sweep_chk.sv
+// Cover points of the test plan
+rtl/sva/szp_cover_gate.sv
+rtl/sva/szp_cover_exec.sv
+rtl/sva/szp_cover_lookup_instr.sv
+rtl/sva/szp_cover_rate.sv
+rtl/sva/szp_cover_kill_sweep.sv
