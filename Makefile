@@ -13,7 +13,7 @@ WAIVERS    := rtl/lint/waivers.vlt
 # slang waiver: a width cast written for parameterized sizes is a no-op in some builds
 SLANG_WAIVERS := -Wno-useless-cast
 
-.PHONY: lint elab test test-long synth model mutants formal clean
+.PHONY: lint elab test coverage test-long synth model mutants formal clean
 
 # Lint every build with both tools. The RAM macro view gets slang only, because
 # Verilator takes minutes over thousands of macro instances.
@@ -35,8 +35,14 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	$(PYTHON) scripts/elab.py --top $(TOP) --filelist rtl/szp_$*.f --out $(BUILD)/elab/$*
 
+# One instrumented build and run serves both targets: the tests run with
+# assertions and coverage, and each leaves a coverage.dat in its run folder
 test:
-	$(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(JOBS)
+	$(PYTHON) scripts/run_tests.py --coverage --build-dir $(BUILD)/tests --jobs $(JOBS)
+
+# Merge the coverage of the test run and check it per build and unit
+coverage: test
+	$(PYTHON) scripts/coverage.py --build-dir $(BUILD)/tests --out $(BUILD)/coverage
 
 # Runs too long for CI: 200,000 orders, large-build capacity, long random runs
 test-long:
