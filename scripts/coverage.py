@@ -83,7 +83,7 @@ def read_exclusions(path):
         else:
             low, high = 1, 10 ** 9
         rows.append({"where": where, "file": file_name, "low": low, "high": high,
-                     "reason": reason.strip(), "lines": 0, "branches": 0})
+                     "reason": reason.strip()})
     return rows, errors
 
 
@@ -101,6 +101,7 @@ class Figures:
         self.lines = {}
         self.branches = {}
         self.covers = defaultdict(int)
+        self.excluded = defaultdict(lambda: (set(), set()))
         for fields, count in read_points(path):
             kind = fields.get("t", "")
             source = fields.get("f", "")
@@ -116,13 +117,13 @@ class Figures:
                 if row is None:
                     self.branches[key] = self.branches.get(key, 0) + count
                 else:
-                    row["branches"] += 1
+                    self.excluded[row["where"]][1].add(key)
             for number in source_lines(fields.get("S", ""), int(fields["l"])):
                 row = excluded(exclusions, source, number)
                 if row is None:
                     self.lines[(source, number)] = self.lines.get((source, number), 0) + count
                 else:
-                    row["lines"] += 1
+                    self.excluded[row["where"]][0].add((source, number))
 
     def by_unit(self):
         units = defaultdict(lambda: [0, 0, 0, 0])
@@ -234,8 +235,6 @@ def main():
             if not merge(group, merged):
                 failures.append(f"verilator_coverage could not merge {merged.name}")
                 continue
-            for row in exclusions:
-                row["lines"] = row["branches"] = 0
             figures[(build, scope)] = Figures(merged, exclusions)
             subprocess.run(["verilator_coverage", "--write-info", str(merged.with_suffix(".info")),
                             str(merged)], capture_output=True)
@@ -277,9 +276,13 @@ def main():
     if not exclusions:
         report.append("  none")
     for row in exclusions:
-        report.append(f"  {row['file']}:{row['low']}-{row['high'] if row['high'] < 10 ** 9 else 'end'}"
-                      f" ({row['lines']} line and {row['branches']} branch points): {row['reason']}")
-        if row["lines"] == 0 and row["branches"] == 0:
+        span = f"{row['low']}-{row['high']}" if row["high"] < 10 ** 9 else "all"
+        counts = [figures[key].excluded[row["where"]] for key in figures if key[1] == "with-unit"]
+        lines = max((len(count[0]) for count in counts), default=0)
+        branches = max((len(count[1]) for count in counts), default=0)
+        report.append(f"  {row['file']}:{span} (up to {lines} lines and {branches} branches "
+                      f"in a build): {row['reason']}")
+        if lines == 0 and branches == 0:
             failures.append(f"{row['where']}: the exclusion matches no point")
 
     # Cover points of the test plan, hit in either build
