@@ -167,6 +167,20 @@ def cover_labels(root):
     return labels
 
 
+def design_units(root, file_list):
+    """Units whose files in a build's file list hold procedural code."""
+    units = set()
+    for raw in (root / file_list).read_text().splitlines():
+        words = raw.split()
+        if len(words) == 2 and words[0] == "-f":
+            units |= design_units(root, words[1])
+        elif len(words) == 1 and words[0].endswith(".sv") and counted(words[0]):
+            text = (root / words[0]).read_text()
+            if re.search(r"\balways(_ff|_comb)?\b", text):
+                units.add(unit_of(words[0]))
+    return units
+
+
 def write_missed(figures, path):
     """List the RTL lines and branches that no test reached."""
     with open(path, "w") as handle:
@@ -250,13 +264,16 @@ def main():
             failures.append(f"no figures for the {build} build")
             continue
         report.append(f"\n{build} build, top-level and unit tests (top-level tests alone in brackets)")
-        report.append(f"  {'unit':<10} {'lines':>22} {'':>9}  {'branches':>22} {'':>9}")
+        report.append(f"  {'unit':<10} {'lines':<34} {'branches'}")
         top_units = top.by_unit()
         for unit, (lh, lt, bh, bt) in sorted(full.by_unit().items()):
             tlh, _, tbh, _ = top_units.get(unit, [0, 0, 0, 0])
             report.append(f"  {unit:<10} {lh:>7} of {lt:<7} {percent(lh, lt):6.1f}% "
                           f"({percent(tlh, lt):5.1f}%)  {bh:>7} of {bt:<7} "
                           f"{percent(bh, bt):6.1f}% ({percent(tbh, bt):5.1f}%)")
+        absent = design_units(root, f"rtl/szp_{build}.f") - set(full.by_unit())
+        if absent:
+            failures.append(f"{build} build: no figures for {', '.join(sorted(absent))}")
         lh, lt, bh, bt = full.total()
         tlh, _, tbh, _ = top.total()
         report.append(f"  {'total':<10} {lh:>7} of {lt:<7} {percent(lh, lt):6.1f}% "
