@@ -34,8 +34,10 @@ VERILATOR_FLAGS = [
 ]
 
 # Line, branch and user coverage, asked for by --coverage. Verilator counts the
-# instances of a module together, so a test's coverage.dat stays small.
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# instances of a module together, so a test's coverage.dat stays small. The
+# configuration file turns line coverage off outside the RTL, because the
+# instrumented testbench classes took most of the build and run time.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 # C++ optimization by build group. Keep -O2 for the unit testbenches too: -O1
 # compiled the configuration testbenches in 0.58 of the time but took longer
