@@ -647,7 +647,7 @@ class szp_gate_model;
         order = live_order(txn.session, rec.coid);
         order.cancel_pending = 1;
         order.cancel_slot = txn.slot;
-        kill.order_cancelled(order);
+        kill.order_cancelled(order, txn.slot);
       end
       default: begin
         order = live_order(txn.session, rec.coid);
@@ -695,7 +695,7 @@ class szp_gate_model;
     free_handles.push_back(order.handle);
     free_slots.push_back(slot);
     live_count--;
-    kill.order_closed(order);
+    kill.order_closed(order, slot);
   endfunction
 
   // Find or allocate a positions entry, or null when none is free
@@ -851,6 +851,12 @@ class szp_gate_model;
         terminate(order, notional_before, quantity_before, txn.slot);
       end else begin
         settle(order, notional_before, quantity_before, txn.slot);
+      end
+
+      // A refusal that takes effect under a kill leaves the order owed a gate cancel
+      if (report.msg_type inside {EXEC_CANCEL_REJECTED, EXEC_REPLACE_REJECTED} &&
+          !result.anomaly[ANOMALY_UNEXPECTED] && order.live && !order.cancel_pending) begin
+        kill.refused(order, txn.done_cycle, txn.slot + LEDGER_STAGE);
       end
     end
     close_entries();

@@ -25,6 +25,7 @@ class szp_kill_event;
   longint first_beat[MAX_SESSIONS];
   longint last_beat[MAX_SESSIONS];
   int found[MAX_SESSIONS];
+  int resent[MAX_SESSIONS];
   bit taken[MAX_SESSIONS];
   bit overlapped;
 
@@ -54,6 +55,12 @@ class szp_kill_candidate;
   bit sent;
   bit excused;
   bit closed;
+
+  // A gate cancel sent again after the venue refused a cancel or replace under the kill, with the
+  // ledger cycle of that report and the latest first beat the bound allows
+  bit resend;
+  longint trigger;
+  longint deadline;
 endclass
 
 // A gate cancel seen on m_ord, placed in the serialization order once its audit record names its
@@ -95,6 +102,16 @@ class szp_kill_model;
   int next_id;
   int next_txn;
 
+  // Gate cancels sent again after a refused cancel or replace, by session in trigger order
+  szp_kill_candidate resends[MAX_SESSIONS][$];
+  int resends_due;
+  int resends_sent;
+  longint resend_bound;
+
+  // Every gate cancel seen on m_ord, for the mass cancel figures
+  int wire_count;
+  longint wire_last_beat;
+
   // Records by type that reach L while a gate cancel of their order is due, and after it was
   // applied while the order is still live
   int due_reports[int];
@@ -107,6 +124,7 @@ class szp_kill_model;
     this.model = model;
     this.num_sessions = num_sessions;
     this.num_accounts = num_accounts;
+    resend_bound = 320;
     reset();
   endfunction
 
@@ -132,6 +150,11 @@ class szp_kill_model;
     open_count = 0;
     cancels_seen = 0;
     cancels_dropped = 0;
+    for (int session = 0; session < MAX_SESSIONS; session++) resends[session].delete();
+    resends_due = 0;
+    resends_sent = 0;
+    wire_count = 0;
+    wire_last_beat = -1;
   endfunction
 
   function bit armed();
@@ -154,7 +177,7 @@ class szp_kill_model;
 
   function void write_account(int account, bit on, longint cycle);
     bit was_on = account_on.exists(account) && account_on[account];
-    if (on != was_on) add_event(KILL_ACCOUNT, account, on, cycle);
+    if (on != was_on || on) add_event(KILL_ACCOUNT, account, on, cycle);
     account_on[account] = on;
   endfunction
 
@@ -187,6 +210,7 @@ class szp_kill_model;
       kill.first_beat[session] = -1;
       kill.last_beat[session] = -1;
       kill.found[session] = 0;
+      kill.resent[session] = 0;
       kill.passed[session] = 0;
       kill.taken[session] = !on || session >= num_sessions ||
           (target == KILL_SESSION && session != value);
@@ -219,7 +243,7 @@ class szp_kill_model;
     foreach (candidates[handle]) begin
       foreach (candidates[handle][k]) begin
         szp_kill_candidate candidate = candidates[handle][k];
-        if (candidate.kill == kill && !candidate.sent && !candidate.excused)
+        if (candidate.kill == kill && !candidate.resend && !candidate.sent && !candidate.excused)
           return 1;
       end
     end
@@ -238,6 +262,91 @@ class szp_kill_model;
     if (in_force(session_events[session], done_cycle)) return 1;
     if (account_events.exists(account) && in_force(account_events[account], done_cycle)) return 1;
     return 0;
+  endfunction
+
+  // The kill that governs a record of a session and account completing at T, the latest when
+  // several do, or null
+  static function szp_kill_event in_force_event(szp_kill_event history[$], longint done_cycle);
+    szp_kill_event last = null;
+    foreach (history[k]) if (history[k].boundary <= done_cycle) last = history[k];
+    return last != null && last.on ? last : null;
+  endfunction
+
+  function szp_kill_event governing(int session, int account, longint done_cycle);
+    szp_kill_event options[$];
+    szp_kill_event found = null;
+    options.push_back(in_force_event(global_events, done_cycle));
+    options.push_back(in_force_event(session_events[session], done_cycle));
+    if (account_events.exists(account))
+      options.push_back(in_force_event(account_events[account], done_cycle));
+    foreach (options[k]) begin
+      if (options[k] != null && (found == null || options[k].write_cycle > found.write_cycle))
+        found = options[k];
+    end
+    return found;
+  endfunction
+
+  // The venue refused a cancel or replace of a live order with no cancel pending while a kill
+  // governs the report, so the gate owes the order another gate cancel
+  function void refused(szp_model_order order, longint done_cycle, longint ledger);
+    szp_kill_event kill = governing(order.session, order.account, done_cycle);
+    szp_kill_candidate candidate;
+    if (kill == null) return;
+    candidate = new();
+    candidate.kill = kill;
+    candidate.handle = order.handle;
+    candidate.generation = order.generation;
+    candidate.session = order.session;
+    candidate.resend = 1;
+    candidate.trigger = ledger;
+    candidate.deadline = ledger + resend_bound;
+    open_count++;
+    candidates[order.handle].push_back(candidate);
+    resends[order.session].push_back(candidate);
+    resends_due++;
+    $display("kill model: handle %0d of session %0d is owed a gate cancel again after a refusal at L=%0d under %s",
+             order.handle, order.session, ledger, kill.describe());
+  endfunction
+
+  // Gate cancels owed and neither sent nor ruled out
+  function int due(int session = -1);
+    int count = 0;
+    foreach (candidates[handle]) begin
+      foreach (candidates[handle][k]) begin
+        szp_kill_candidate candidate = candidates[handle][k];
+        if (session >= 0 && candidate.session != session) continue;
+        if (!candidate.sent && !candidate.excused && !candidate.closed) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Latest cycle at which a gate cancel sent again on a session can still start or be dropped
+  function longint resend_horizon(int session);
+    longint horizon = -1;
+    foreach (resends[session][k]) begin
+      szp_kill_candidate candidate = resends[session][k];
+      if (!candidate.sent && candidate.deadline > horizon) horizon = candidate.deadline;
+    end
+    return horizon;
+  endfunction
+
+  // At quiescence no live order of a killed target is left without a cancel pending
+  function int stranded(longint cycle);
+    int count = 0;
+    foreach (model.orders[handle]) begin
+      szp_model_order order = model.orders[handle];
+      if (!order.live || order.cancel_pending) continue;
+      if (!killed(order.session, order.account, cycle)) continue;
+      count++;
+      if (count <= 10) begin
+        model.error($sformatf(
+                    "handle %0d generation %0d (session %0d, account %0d) is live under a kill at quiescence with no cancel pending",
+                    handle, order.generation, order.session, order.account));
+      end
+    end
+    if (count > 10) model.error($sformatf("%0d orders in all are live under a kill with no cancel pending", count));
+    return count;
   endfunction
 
   function bit targets(szp_kill_event kill, szp_model_order order);
@@ -315,11 +424,13 @@ class szp_kill_model;
   endfunction
 
   // A client cancel was accepted, so the gate cancel is dropped unless the venue refuses that
-  // cancel before the gate cancel reaches L
-  function void order_cancelled(szp_model_order order);
+  // cancel before the gate cancel reaches L. A gate cancel sent again whose bound has passed by
+  // this slot should have been applied already, so it stays missing.
+  function void order_cancelled(szp_model_order order, longint slot);
     if (!candidates.exists(order.handle)) return;
     foreach (candidates[order.handle][k]) begin
       szp_kill_candidate candidate = candidates[order.handle][k];
+      if (candidate.resend && slot >= candidate.deadline) continue;
       if (candidate.generation == order.generation && !candidate.sent && !candidate.excused) begin
         candidate.excused = 1;
         cancels_dropped++;
@@ -328,8 +439,8 @@ class szp_kill_model;
   endfunction
 
   // The order ended, so no gate cancel can follow
-  function void order_closed(szp_model_order order);
-    order_cancelled(order);
+  function void order_closed(szp_model_order order, longint slot);
+    order_cancelled(order, slot);
     if (!candidates.exists(order.handle)) return;
     foreach (candidates[order.handle][k]) begin
       if (candidates[order.handle][k].generation == order.generation) begin
@@ -383,6 +494,8 @@ class szp_kill_model;
     txn.first_beat = first;
     txn.last_beat = last;
     txn.decided = 1;
+    wire_count++;
+    if (last > wire_last_beat) wire_last_beat = last;
     return txn;
   endfunction
 
@@ -404,7 +517,15 @@ class szp_kill_model;
       foreach (candidates[out.handle][k]) begin
         szp_kill_candidate item = candidates[out.handle][k];
         if (item.generation == out.generation && !item.sent && !item.closed && candidate == null &&
-            item.kill.last_handle[session] < int'(out.handle)) begin
+            !item.resend && item.kill.last_handle[session] < int'(out.handle) &&
+            (!owed_again(out.handle, out.generation) || !due_below(item))) begin
+          candidate = item;
+        end
+      end
+      foreach (candidates[out.handle][k]) begin
+        szp_kill_candidate item = candidates[out.handle][k];
+        if (item.generation == out.generation && !item.sent && !item.closed && candidate == null &&
+            item.resend && !item.excused) begin
           candidate = item;
         end
       end
@@ -424,7 +545,7 @@ class szp_kill_model;
     candidate.sent = 1;
 
     // Orders of the same sweep on lower handles that got none can get none any more
-    while (kill.passed[session] < kill.found_list[session].size() &&
+    while (!candidate.resend && kill.passed[session] < kill.found_list[session].size() &&
            kill.found_list[session][kill.passed[session]].handle <= int'(out.handle)) begin
       close(kill.found_list[session][kill.passed[session]]);
       kill.passed[session]++;
@@ -482,6 +603,10 @@ class szp_kill_model;
                             session, txn.first_beat - last_first_beat[session], cancel_gap[session]));
     end
     last_first_beat[session] = txn.first_beat;
+    if (candidate.resend) begin
+      apply_resend(txn, candidate, out);
+      return order == null ? out : expected;
+    end
     if (kill.sent[session] > 0 && int'(out.handle) <= kill.last_handle[session]) begin
       model.error($sformatf("gate cancel for handle %0d after handle %0d in the same sweep",
                             out.handle, kill.last_handle[session]));
@@ -507,6 +632,49 @@ class szp_kill_model;
     return order == null ? out : expected;
   endfunction
 
+  // Whether a gate cancel sent again is owed to an order
+  function bit owed_again(int handle, int generation);
+    foreach (candidates[handle][k]) begin
+      szp_kill_candidate item = candidates[handle][k];
+      if (item.resend && item.generation == generation && !item.sent && !item.excused &&
+          !item.closed) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Whether the sweep that found an order still owes a gate cancel on a lower handle, so that a gate
+  // cancel for this order now cannot be the sweep's
+  function bit due_below(szp_kill_candidate item);
+    foreach (item.kill.found_list[item.session][k]) begin
+      szp_kill_candidate other = item.kill.found_list[item.session][k];
+      if (other.handle >= item.handle) break;
+      if (!other.sent && !other.excused && !other.closed) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A gate cancel sent again comes after the report that refused the cancel or replace, and
+  // within its bound
+  function void apply_resend(szp_gate_cancel_txn txn, szp_kill_candidate candidate,
+                             order_rec_t out);
+    szp_kill_event kill = candidate.kill;
+    resends_sent++;
+    kill.resent[txn.session]++;
+    if (txn.slot + LEDGER_STAGE <= candidate.trigger) begin
+      model.error($sformatf(
+                  "gate cancel for handle %0d in slot %0d, owed only from the refusal at L=%0d",
+                  out.handle, txn.slot, candidate.trigger));
+    end
+    if (txn.first_beat > candidate.deadline) begin
+      model.error($sformatf(
+                  "gate cancel for handle %0d sent again at cycle %0d, %0d cycles after the refusal at L=%0d, later than its bound of %0d",
+                  out.handle, txn.first_beat, txn.first_beat - candidate.trigger, candidate.trigger,
+                  candidate.deadline - candidate.trigger));
+    end
+  endfunction
+
   static function string fields_differ(order_rec_t expected, order_rec_t out);
     string text = "";
     if (expected.msg_type != out.msg_type)
@@ -530,17 +698,24 @@ class szp_kill_model;
   endfunction
 
   // Every order live at a boundary got its gate cancel unless something ended it first
-  function int missing(bit report = 1);
+  function int missing(bit report = 1, bit with_resends = 1);
     int count = 0;
     foreach (candidates[handle]) begin
       foreach (candidates[handle][k]) begin
         szp_kill_candidate candidate = candidates[handle][k];
-        if (candidate.sent || candidate.excused) continue;
+        if (candidate.sent || candidate.excused || (candidate.resend && !with_resends)) continue;
         count++;
         if (report && count <= 10) begin
-          model.error($sformatf(
-                      "handle %0d generation %0d on session %0d was live at the boundary of %s and got no gate cancel",
-                      handle, candidate.generation, candidate.session, candidate.kill.describe()));
+          if (candidate.resend) begin
+            model.error($sformatf(
+                        "handle %0d generation %0d on session %0d got no gate cancel after the venue refused at L=%0d under %s",
+                        handle, candidate.generation, candidate.session, candidate.trigger,
+                        candidate.kill.describe()));
+          end else begin
+            model.error($sformatf(
+                        "handle %0d generation %0d on session %0d was live at the boundary of %s and got no gate cancel",
+                        handle, candidate.generation, candidate.session, candidate.kill.describe()));
+          end
         end
       end
     end

@@ -36,6 +36,10 @@ class szp_tb_env;
   int audit_stall_percent;
   int audit_stall_left;
 
+  // A test can stall m_aud outright or keep it ready
+  bit audit_sink_stalled;
+  bit audit_sink_ready;
+
   // Register fields of this release
   localparam int STATUS_BUSY = 0;
   localparam int STAGE_BUSY = 0;
@@ -148,6 +152,8 @@ class szp_tb_env;
   // Audit sink stalls of 50 to 600 cycles. The +audit_stall value is the chance, in thousandths,
   // that a stall starts in a ready cycle.
   function bit audit_ready();
+    if (audit_sink_stalled) return 0;
+    if (audit_sink_ready) return 1;
     if (audit_stall_percent == 0) return $urandom_range(3) != 0;
     if (audit_stall_left > 0) begin
       audit_stall_left--;

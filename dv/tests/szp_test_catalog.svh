@@ -98,6 +98,10 @@ class szp_test_catalog;
         szp_test_throughput test = new(env);
         return test;
       end
+      "commit_audit_stall": begin
+        szp_test_commit_audit_stall test = new(env);
+        return test;
+      end
       "commit_fourth_beat": begin
         szp_test_commit_fourth_beat test = new(env);
         return test;
@@ -140,6 +144,14 @@ class szp_test_catalog;
       end
       "kill_release": begin
         szp_test_kill_release test = new(env);
+        return test;
+      end
+      "kill_cancel_refused": begin
+        szp_test_kill_cancel_refused test = new(env);
+        return test;
+      end
+      "kill_account_burst": begin
+        szp_test_kill_account_burst test = new(env);
         return test;
       end
       "kill_fill_after_cancel": begin

@@ -311,3 +311,179 @@ class szp_test_register_access extends szp_test;
     env.finish_checks();
   endtask
 endclass
+
+// Commits written while m_aud is stalled, first below the high water and then with the audit hold
+// up, each timed from its write handshake
+class szp_test_commit_audit_stall extends szp_test;
+  localparam int SESSIONS_HELD_CYCLES = 3;
+
+  int write_lead;
+  bit stop;
+  int commits;
+  int reached[int];
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Cycles from the start of a register write to its data handshake with nothing in the way
+  task calibrate();
+    longint start = env.cycle;
+    longint data_cycle;
+    env.axil.write(REG_SCRATCH, 32'h1234, data_cycle);
+    write_lead = int'(data_cycle - start);
+    step($sformatf("register writes complete %0d cycles after they start", write_lead));
+  endtask
+
+  // Write one commit and check that its handshake took no more than any register write
+  task timed_commit(string what, output longint commit_cycle);
+    longint start = env.cycle;
+    env.commit(commit_cycle);
+    commits++;
+    if (commit_cycle < 0) begin
+      szp_tb_log::error($sformatf("%s: the commit write was not taken", what));
+      return;
+    end
+    if (commit_cycle - start != write_lead) begin
+      szp_tb_log::error($sformatf("%s: the commit handshake took %0d cycles, a register write %0d",
+                                  what, commit_cycle - start, write_lead));
+    end
+  endtask
+
+  // Clients on every session send back to back until stopped
+  task run_clients();
+    while (!stop) begin
+      for (int session = 0; session < env.num_sessions; session++) begin
+        if (env.order_drivers[session].queue.size() < 2)
+          env.clients[session].send(env.clients[session].random_record());
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task start_clients();
+    stop = 0;
+    fork
+      run_clients();
+    join_none
+  endtask
+
+  task stop_clients();
+    stop = 1;
+    env.audit_sink_stalled = 0;
+    env.wait_quiet();
+  endtask
+
+  // Every s_ord with a beat waiting has been held for a few cycles, which only the audit hold does
+  // to well-formed traffic on ready sinks
+  task wait_audit_hold(int limit);
+    int held = 0;
+    longint start = env.cycle;
+    while (held < SESSIONS_HELD_CYCLES && env.cycle - start < limit) begin
+      bit all_held = 1;
+      env.wait_cycles(1);
+      for (int session = 0; session < env.num_sessions; session++) begin
+        if (!env.order_inputs[session].vif.tvalid || env.order_inputs[session].vif.tready)
+          all_held = 0;
+      end
+      held = all_held ? held + 1 : 0;
+    end
+    if (held < SESSIONS_HELD_CYCLES)
+      szp_tb_log::error($sformatf("the audit hold did not come up within %0d cycles", limit));
+  endtask
+
+  // Records that completed close to a commit carry the epoch of their side of Tc+8
+  function void note_offsets(longint commit_cycle, u64_t epoch_before);
+    for (int session = 0; session < env.num_sessions; session++) begin
+      foreach (env.decided[session][seq]) begin
+        szp_txn txn = env.decided[session][seq];
+        longint offset;
+        order_rec_t out;
+        if (txn == null || !txn.processed) continue;
+        offset = txn.done_cycle - commit_cycle;
+        if (offset < 0 || offset > 16) continue;
+        out = txn.out_image;
+        reached[int'(offset)]++;
+        if (offset == 7 || offset == 8) begin
+          u64_t want = offset == 8 ? epoch_before + 1 : epoch_before;
+          if (out.epoch != want[EPOCH_FIELD_W-1:0]) begin
+            szp_tb_log::error($sformatf(
+                              "record completing at Tc+%0d of the commit at %0d carries epoch %0d, expected %0d",
+                              offset, commit_cycle, out.epoch, want));
+          end
+        end
+      end
+    end
+  endfunction
+
+  task run();
+    int rounds = 16;
+    int burst = 6;
+    longint commit_cycle;
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("burst=%d", burst));
+    venue_off();
+    bring_up(16, 16);
+    env.active_sessions = env.num_sessions;
+    calibrate();
+
+    // Below the high water: records placed around each commit show its boundary
+    step("m_aud stalled below the high water, commits with records completing around Tc+8");
+    env.audit_sink_stalled = 1;
+    for (int round = 0; round < 4; round++) begin
+      for (int offset = 6; offset <= 9; offset++) begin
+        longint predicted = env.cycle + write_lead + 30;
+        u64_t epoch_before = env.model.committed_epoch(env.cycle);
+        for (int session = 0; session < env.num_sessions; session++) begin
+          order_rec_t rec = env.clients[session].random_record();
+          env.decided[session].delete(rec.seq_num);
+          env.send_order(session, rec, 0, predicted + offset + session % 2);
+        end
+        env.wait_until(predicted - write_lead);
+        timed_commit($sformatf("commit below the high water, round %0d", round), commit_cycle);
+        env.wait_cycles(40);
+        note_offsets(commit_cycle, epoch_before);
+        foreach (env.decided[session]) env.decided[session].delete();
+      end
+      env.audit_sink_stalled = 0;
+      env.wait_quiet();
+      env.audit_sink_stalled = 1;
+    end
+    env.audit_sink_stalled = 0;
+    env.wait_quiet();
+    expect_reached(reached.exists(7), "a record completing at Tc+7 with m_aud stalled");
+    expect_reached(reached.exists(8), "a record completing at Tc+8 with m_aud stalled");
+
+    // Hold up: bursts of commits, then m_aud resumes a few cycles later
+    step($sformatf("audit hold up, %0d bursts of %0d commits", rounds, burst));
+    reached.delete();
+    for (int round = 0; round < rounds; round++) begin
+      u64_t epoch_before;
+      env.audit_sink_stalled = 1;
+      start_clients();
+      wait_audit_hold(20000);
+      epoch_before = env.model.committed_epoch(env.cycle);
+      for (int k = 0; k < burst; k++) begin
+        timed_commit($sformatf("commit %0d of burst %0d under the audit hold", k, round),
+                     commit_cycle);
+        if (k < burst - 1) epoch_before = env.model.committed_epoch(env.cycle);
+      end
+      env.wait_cycles(round);
+      env.audit_sink_stalled = 0;
+      env.audit_sink_ready = 1;
+      env.wait_cycles(60);
+      note_offsets(commit_cycle, epoch_before);
+      stop_clients();
+      env.audit_sink_ready = 0;
+      foreach (env.decided[session]) env.decided[session].delete();
+      step($sformatf("burst %0d: last commit at %0d, %0d audit records checked", round,
+                     commit_cycle, env.board.audit.records_checked));
+    end
+    foreach (reached[offset]) step($sformatf("%0d records at Tc+%0d of a commit under the hold",
+                                             reached[offset], offset));
+    step($sformatf("%0d commits in all, peak audit FIFO bound %0d", commits,
+                   env.board.audit.peak));
+    expect_reached(env.board.audit.peak >= env.board.audit.high_water, "the audit high water");
+    env.finish_checks();
+  endtask
+endclass

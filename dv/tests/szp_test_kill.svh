@@ -67,11 +67,27 @@ virtual class szp_test_kill_base extends szp_test;
             bound = kill.write_cycle + 400 + kill.found[session] * env.model.kill.cancel_gap[session];
           if (bound > allowed) allowed = bound;
         end
+        if (refusal_pending(session) && env.misc.cycle + 2 > allowed) allowed = env.misc.cycle + 2;
+        if (env.model.kill.resend_horizon(session) + 2 > allowed)
+          allowed = env.model.kill.resend_horizon(session) + 2;
         if (allowed > env.order_inputs[session].stall_allowed_until)
           env.order_inputs[session].stall_allowed_until = allowed;
       end
     end
   endtask
+
+  // A refusal of a cancel or replace not yet applied by the model can owe a gate cancel, which
+  // holds s_ord from its L
+  function bit refusal_pending(int session);
+    foreach (env.board.serial[position]) begin
+      szp_txn txn = env.board.serial[position];
+      exec_rec_t report;
+      if (txn.kind != KIND_EXEC || txn.session != session) continue;
+      report = txn.exec();
+      if (report.msg_type inside {EXEC_CANCEL_REJECTED, EXEC_REPLACE_REJECTED}) return 1;
+    end
+    return 0;
+  endfunction
 
   // Keep venue reports that could race a gate cancel back while the venue is frozen
   task hold_venues();
@@ -235,6 +251,13 @@ virtual class szp_test_kill_base extends szp_test;
     return null;
   endfunction
 
+  // Wait until the model has applied a number of gate cancels, at most the bound of one sent again
+  task wait_gate_cancels(int count);
+    longint limit = env.cycle + env.model.kill.resend_bound + 200;
+    while (env.model.kill.cancels_seen < count && env.cycle < limit) env.wait_cycles(1);
+    env.wait_quiet(8);
+  endtask
+
   // Print how long the gate cancels of a kill took
   task report_kill(szp_kill_event kill, string what, output longint last);
     longint first;
@@ -276,17 +299,34 @@ virtual class szp_test_kill_base extends szp_test;
     new_order(session, account, env.instrument_id(0), 0, 1, 1000, REASON_NONE, what, txn);
   endtask
 
-  task finish_kill_checks();
+  // Wait for every gate cancel still owed, up to the bound of the latest one, and check that no
+  // live order of a killed target is left without a cancel
+  task wait_owed_cancels();
+    longint limit = env.cycle + env.model.kill.resend_bound + 2000;
     env.wait_quiet();
+    while (env.model.kill.due() > 0 && env.cycle < limit) begin
+      env.wait_cycles(16);
+      env.wait_quiet();
+    end
+  endtask
+
+  task finish_kill_checks();
+    wait_owed_cancels();
     void'(env.model.kill.missing());
+    void'(env.model.kill.stranded(env.cycle));
+    step($sformatf("%0d gate cancels sent again after a refusal, %0d owed",
+                   env.model.kill.resends_sent, env.model.kill.resends_due));
     env.finish_checks();
   endtask
 endclass
 
 // 1,000 live orders of one account on high handles, cancelled while clients keep sending
 class szp_test_mass_cancel extends szp_test_kill_base;
+  localparam longint MASS_CANCEL_CYCLES = 6000;
+
   bit spread;
   bit stop;
+  int wire_before;
 
   function new(szp_tb_env env, bit spread);
     super.new(env);
@@ -375,25 +415,32 @@ class szp_test_mass_cancel extends szp_test_kill_base;
     env.wait_cycles(200);
     orders_before = env.board.orders_done;
 
+    // The venue takes every cancel, so that no gate cancel is sent twice
+    wire_before = env.model.kill.wire_count;
+    for (int session = 0; session < sessions; session++) env.venues[session].cancel_reject_percent = 0;
     step($sformatf("kill account %0d", target_account));
     kill_account(target_account, 1);
     kill = last_kill();
     wait_kill_done();
-    if (spread) begin
-      report_kill(kill, "mass cancel over every session", last);
-      $display("MASS_CANCEL spread orders=%0d last_beat=Tk+%0d", orders, last);
-    end else begin
-      report_kill(kill, "mass cancel on one session", last);
-      $display("MASS_CANCEL single orders=%0d last_beat=Tk+%0d", orders, last);
-    end
+    report_kill(kill, spread ? "mass cancel over every session" : "mass cancel on one session",
+                last);
+
+    // Time from Tk to the last beat of the last gate cancel on m_ord
     if (kill != null) begin
       int sent = 0;
+      int on_wire = env.model.kill.wire_count - wire_before;
+      last = env.model.kill.wire_last_beat - kill.write_cycle;
       for (int session = 0; session < sessions; session++) sent += kill.sent[session];
-      if (sent != orders)
-        szp_tb_log::error($sformatf("%0d gate cancels for %0d live orders", sent, orders));
-    end
-    if (spread && last > 6000) begin
-      szp_tb_log::error($sformatf("the last gate cancel leaves at Tk+%0d, after Tk+6000", last));
+      $display("MASS_CANCEL %s orders=%0d gate_cancels=%0d last_beat=Tk+%0d target=Tk+%0d",
+               spread ? "spread" : "single", orders, on_wire, last, MASS_CANCEL_CYCLES);
+      if (sent != orders || on_wire != orders) begin
+        szp_tb_log::error($sformatf("%0d gate cancels on m_ord and %0d applied for %0d live orders",
+                                    on_wire, sent, orders));
+      end
+      if (last > MASS_CANCEL_CYCLES) begin
+        szp_tb_log::error($sformatf("the last gate cancel ends at Tk+%0d, after Tk+%0d", last,
+                                    MASS_CANCEL_CYCLES));
+      end
     end
     expect_reached(env.board.orders_done > orders_before, "client orders during the kill");
 
@@ -597,7 +644,7 @@ class szp_test_kill_global extends szp_test_kill_base;
         kill_global(1);
         wait_kill_done();
         report_kill(last_kill(), "global kill", last);
-        void'(env.model.kill.missing());
+        void'(env.model.kill.missing(1, 0));
         thaw_venues();
         step("release and resume");
         kill_global(0);
@@ -637,7 +684,7 @@ class szp_test_kill_account extends szp_test_kill_base;
 
     step($sformatf("kill account %0d", target));
     kill_account(target, 1);
-    kill_account(target, 1, 1);
+    kill_account(target, 1, 0, 1);
     wait_kill_done();
     report_kill(last_kill(), "account kill", last);
 
@@ -694,7 +741,7 @@ class szp_test_kill_release extends szp_test_kill_base;
     // Kill while the session sweep is busy
     step("kill account 1 and every session while busy");
     kill_account(1, 1, 0, 1);
-    kill_account(1, 1, 1, 1);
+    kill_account(1, 1, 0, 1);
     kill_global(1, 0, 1);
     read_status(value);
     step($sformatf("KILL_STATUS reads %08h", value));
@@ -773,8 +820,11 @@ class szp_test_kill_fill_after_cancel extends szp_test_kill_base;
     report(0, EXEC_PARTIAL_FILL, partial, 40, 1000);
     report(0, EXEC_REJECTED, rejected);
     report(0, EXEC_CANCEL_REJECTED, refused);
+    wait_gate_cancels(5);
+    expect_reached(env.model.kill.resends_sent == 1, "a gate cancel sent again after the cancel reject");
     expect_order(0, cancel_of(0, partial), REASON_CANCEL_PENDING, "client cancel while pending", txn);
-    expect_order(0, cancel_of(0, refused), REASON_NONE, "client cancel after the cancel reject", txn);
+    expect_order(0, cancel_of(0, refused), REASON_CANCEL_PENDING,
+                 "client cancel after the gate cancel is sent again", txn);
     report(0, EXEC_CANCELLED, filled);
     report(0, EXEC_CANCELLED, partial);
     report(0, EXEC_FILL, partial, 60, 1000);
@@ -1100,5 +1150,331 @@ class szp_test_kill_live extends szp_test_kill_base;
     env.wait_quiet();
     report_races();
     finish_kill_checks();
+  endtask
+endclass
+
+// Cancels and replaces pending at the boundary, half of them refused by the venue under the kill
+class szp_test_kill_cancel_refused extends szp_test_kill_base;
+  localparam int ORDERS = 12;
+  localparam int OTHER_ACCOUNT = 5;
+
+  int refusals;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Orders of one account on every session, each with a cancel, a replace or both pending
+  task place_requests(int account, int base, ref szp_txn orders[$], ref int plans[$]);
+    szp_txn txn;
+    szp_txn request;
+    for (int session = 0; session < env.num_sessions; session++) begin
+      for (int index = 0; index < ORDERS; index++) begin
+        int plan = index % 6;
+        place(session, index % 3 == 2 ? OTHER_ACCOUNT : account, base + session * 100 + index, 10,
+              1000, txn);
+        if (txn == null || txn.on_reject_port) continue;
+        if (index % 2 == 1) report(session, EXEC_PARTIAL_FILL, txn, 3, 1000);
+
+        // Plans 0 and 1 cancel, 2 and 3 replace, 4 and 5 replace then cancel
+        if (plan >= 2) begin
+          expect_order(session, replace_of(session, txn, 20, 1100), REASON_NONE,
+                       "replace ahead of the kill", request);
+        end
+        if (plan < 2 || plan >= 4) begin
+          expect_order(session, cancel_of(session, txn), REASON_NONE, "cancel ahead of the kill",
+                       request);
+        end
+        orders.push_back(txn);
+        plans.push_back(plan);
+      end
+    end
+  endtask
+
+  // Venue answers from just after the boundary, even plans refused and odd plans taken, half of
+  // them inside the sweep's window and half after it
+  task answer(ref szp_txn orders[$], ref int plans[$], input longint tk);
+    longint next[MAX_SESSIONS];
+    for (int late = 0; late < 2; late++) begin
+      for (int session = 0; session < MAX_SESSIONS; session++) next[session] = tk + 10 + 300 * late;
+      foreach (orders[k]) begin
+        int session = orders[k].session;
+        int plan = plans[k];
+        bit refuse = plan % 2 == 0;
+        if ((k % 4 >= 2) != late) continue;
+        case (plan)
+          0, 1: send_at(session, refuse ? EXEC_CANCEL_REJECTED : EXEC_CANCELLED, orders[k],
+                        next[session]);
+          2, 3: send_at(session, refuse ? EXEC_REPLACE_REJECTED : EXEC_REPLACED, orders[k],
+                        next[session]);
+          default: begin
+            send_at(session, refuse ? EXEC_CANCEL_REJECTED : EXEC_CANCELLED, orders[k],
+                    next[session]);
+            next[session] += 8;
+            send_at(session, refuse ? EXEC_REPLACE_REJECTED : EXEC_REPLACED, orders[k],
+                    next[session]);
+          end
+        endcase
+        next[session] += 8;
+        if (refuse) refusals++;
+      end
+    end
+  endtask
+
+  function void send_at(int session, logic [7:0] msg_type, szp_txn order, longint done_cycle);
+    env.send_report(session, env.report_for(session, msg_type, order), 0, done_cycle);
+  endfunction
+
+  // The venue takes every cancel still pending, so that the target's orders all end
+  task close_target(szp_kill_event kill);
+    int sent = 0;
+    foreach (env.model.orders[handle]) begin
+      szp_model_order order = env.model.orders[handle];
+      exec_rec_t rec;
+      if (!order.live || !order.cancel_pending || !env.model.kill.targets(kill, order)) continue;
+      rec = szp_tb_records::report(EXEC_CANCELLED, order.session,
+                                   env.venues[order.session].next_seq++, order.coid,
+                                   order.account, order.instrument, order.sell, order.handle,
+                                   order.generation, 0, 0);
+      env.send_report(order.session, rec);
+      sent++;
+    end
+    step($sformatf("venue cancels the %0d orders with a cancel pending", sent));
+    env.wait_quiet();
+  endtask
+
+  // Every order of the target is closed, in the model and in the order state read back
+  task check_closed(szp_kill_event kill, ref szp_txn orders[$]);
+    int open = 0;
+    foreach (orders[k]) begin
+      order_rec_t out = orders[k].out_image;
+      szp_model_order order = env.model.orders[int'(out.handle)];
+      bit hit;
+      logic [LIMIT_ENTRY_W-1:0] data;
+      if (!env.model.kill.targets(kill, order) || order.generation != int'(out.generation)) continue;
+      env.read_row(2, int'(out.handle), 0, 1, hit, data);
+      if (order.live || data[1]) begin
+        open++;
+        szp_tb_log::error($sformatf(
+                          "handle %0d of %s is still open (model live %0d, order state reads %02h)",
+                          out.handle, kill.describe(), order.live, data[7:0]));
+      end
+    end
+    step($sformatf("%s: every order of the target closed, %0d open", kill.describe(), open));
+  endtask
+
+  task run();
+    szp_kill_event kill;
+    int account = 2;
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+
+    for (int round = 0; round < 3; round++) begin
+      kill_target_e target = kill_target_e'((round + 2) % 3);
+      int session = env.num_sessions - 1;
+      szp_txn orders[$];
+      int plans[$];
+      int resends_before = env.model.kill.resends_sent;
+      longint last;
+
+      step($sformatf("round %0d: orders of account %0d with cancels and replaces pending", round,
+                     account));
+      place_requests(account, 1000 * (round + 1), orders, plans);
+      wait_kill_idle();
+      case (target)
+        KILL_GLOBAL: kill_global(1, 0, 1);
+        KILL_SESSION: kill_sessions(32'(1) << session, 0, 1);
+        default: kill_account(account, 1, 0);
+      endcase
+      kill = last_kill();
+      if (kill == null) return;
+      step($sformatf("%s, the venue refuses half of the requests", kill.describe()));
+      answer(orders, plans, kill.write_cycle);
+      env.wait_quiet();
+      wait_kill_done();
+      wait_owed_cancels();
+      report_kill(kill, kill.describe(), last);
+      step($sformatf("%0d refusals, %0d gate cancels sent again", refusals,
+                     env.model.kill.resends_sent - resends_before));
+      expect_reached(env.model.kill.resends_sent > resends_before,
+                     "a gate cancel sent again after a refusal");
+      void'(env.model.kill.stranded(env.cycle));
+      close_target(kill);
+      check_closed(kill, orders);
+
+      // Release for the next round
+      case (target)
+        KILL_GLOBAL: kill_global(0);
+        KILL_SESSION: kill_sessions(0);
+        default: kill_account(account, 0);
+      endcase
+      env.wait_cycles(20);
+    end
+    finish_kill_checks();
+  endtask
+endclass
+
+// Sixteen account kills written back to back while a long sweep runs
+class szp_test_kill_account_burst extends szp_test_kill_base;
+  localparam int LONG_ACCOUNT = 1;
+  localparam int FIRST_TARGET = 2;
+  localparam int TARGETS = 16;
+  localparam int WAITING_MAX = 8;
+  localparam int STATUS_WAITING = 16;
+
+  bit stop;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Write one account kill and keep the model in step with the answer the design gave
+  task burst_kill(int account, bit refused);
+    longint data_cycle;
+    env.write(REG_KILL_ACCOUNT, 32'(account));
+    kill_write(REG_KILL_CMD, 32'd1, refused, data_cycle);
+    if (env.axil.last_response == 2'b00 && data_cycle >= 0)
+      env.model.kill.write_account(account, 1, data_cycle);
+  endtask
+
+  task wait_not_busy(int limit);
+    logic [31:0] status;
+    longint start = env.cycle;
+    do begin
+      read_status(status);
+      if (env.cycle - start > limit) begin
+        szp_tb_log::error($sformatf("KILL_STATUS busy for %0d cycles, reads %08h", limit, status));
+        return;
+      end
+    end while (status[KILL_BUSY]);
+    step($sformatf("KILL_STATUS busy clear after %0d cycles, reads %08h", env.cycle - start, status));
+    if (status[STATUS_WAITING+:4] != 0)
+      szp_tb_log::error($sformatf("KILL_STATUS reads %08h with no sweep pending", status));
+  endtask
+
+  task run();
+    int long_orders = 2000;
+    int sessions = env.num_sessions;
+    int refused_accounts[$];
+    szp_txn txn;
+    logic [31:0] status;
+    szp_kill_event long_kill;
+    longint last;
+    void'($value$plusargs("orders=%d", long_orders));
+    venue_off();
+    bring_up(48, 16);
+    kill_setup();
+
+    step($sformatf("%0d orders of account %0d on session 0", long_orders, LONG_ACCOUNT));
+    for (int index = 0; index < long_orders; index++) begin
+      order_rec_t rec = env.clients[0].make(TYPE_NEW, (u64_t'(1) << 48) + u64_t'(index),
+                                            LONG_ACCOUNT, env.instrument_id(index % 16),
+                                            index % 2, 10, 1000);
+      env.send_order(0, rec);
+      while (env.order_drivers[0].queue.size() > 4) env.wait_cycles(1);
+    end
+    step($sformatf("orders of accounts %0d to %0d on every session", FIRST_TARGET,
+                   FIRST_TARGET + TARGETS - 1));
+    for (int account = FIRST_TARGET; account < FIRST_TARGET + TARGETS; account++) begin
+      for (int index = 0; index < 3; index++) begin
+        place((account + index) % sessions, account, 100000 + 100 * account + index, 5, 1000, txn);
+      end
+    end
+    env.wait_quiet();
+
+    // Clients keep sending for accounts no kill names
+    for (int session = 0; session < sessions; session++) begin
+      env.clients[session].accounts.delete();
+      for (int account = 32; account < 48; account++) env.clients[session].accounts.push_back(account);
+    end
+    stop = 0;
+    fork
+      while (!stop) begin
+        for (int session = 0; session < sessions; session++) begin
+          if (env.order_drivers[session].queue.size() < 2)
+            env.clients[session].send(env.clients[session].random_record());
+        end
+        env.wait_cycles(1 + int'($urandom_range(8)));
+      end
+    join_none
+
+    step($sformatf("kill account %0d, whose sweep runs long", LONG_ACCOUNT));
+    kill_account(LONG_ACCOUNT, 1);
+    long_kill = last_kill();
+    if (long_kill == null) return;
+    env.wait_until(long_kill.write_cycle + 40);
+
+    step($sformatf("%0d account kills back to back", TARGETS));
+    for (int k = 0; k < TARGETS; k++) begin
+      int account = FIRST_TARGET + k;
+      bit refused = k >= WAITING_MAX;
+      burst_kill(account, refused);
+      if (refused) refused_accounts.push_back(account);
+    end
+    read_status(status);
+    step($sformatf("after the burst at Tk+%0d KILL_STATUS reads %08h", env.cycle -
+                   long_kill.write_cycle, status));
+    if (!status[KILL_BUSY])
+      szp_tb_log::error("the long sweep ended during the burst, so the test proves nothing");
+    if (status[STATUS_WAITING+:4] != WAITING_MAX)
+      szp_tb_log::error($sformatf("KILL_STATUS counts %0d account kills waiting, expected %0d",
+                                  status[STATUS_WAITING+:4], WAITING_MAX));
+
+    // A refused write changed nothing, so new orders of those accounts are accepted
+    step("new orders of the refused accounts");
+    foreach (refused_accounts[k]) begin
+      order_rec_t rec;
+      u64_t coid;
+      int session = (k + 1) % sessions;
+      rec = env.clients[session].new_order(refused_accounts[k], env.instrument_id(0), 0, 1, 1000,
+                                           coid);
+      env.decided[session].delete(rec.seq_num);
+      env.send_order(session, rec);
+      wait_refused_decision(session, rec.seq_num, txn);
+      expect_reason(txn, REASON_NONE, $sformatf("order of refused account %0d",
+                                                refused_accounts[k]));
+    end
+
+    step("retry the refused accounts once the sweeps are done");
+    wait_not_busy(60000);
+    foreach (refused_accounts[k]) burst_kill(refused_accounts[k], 0);
+    wait_kill_done(60000);
+    report_kill(long_kill, "long account kill", last);
+    for (int k = 0; k < TARGETS; k++) begin
+      szp_kill_event kill = null;
+      int account = FIRST_TARGET + k;
+      int sent = 0;
+      int found = 0;
+      foreach (env.model.kill.account_events[account][e]) kill = env.model.kill.account_events[account][e];
+      if (kill == null) begin
+        szp_tb_log::error($sformatf("account %0d was never killed", account));
+        continue;
+      end
+      for (int session = 0; session < sessions; session++) begin
+        sent += kill.sent[session];
+        found += kill.found[session];
+      end
+      step($sformatf("account %0d: %s, %0d live at the boundary, %0d gate cancels", account,
+                     kill.describe(), found, sent));
+    end
+
+    stop = 1;
+    finish_kill_checks();
+  endtask
+
+  // A decision of a held session can take as long as the long kill's gate cancels
+  task wait_refused_decision(int session, u64_t seq, output szp_txn txn);
+    longint start = env.cycle;
+    txn = null;
+    while (!env.decided[session].exists(seq[31:0]) || env.decided[session][seq[31:0]] == null ||
+           !env.decided[session][seq[31:0]].processed) begin
+      env.wait_cycles(1);
+      if (env.cycle - start > 60000) begin
+        szp_tb_log::error($sformatf("no decision for session %0d sequence %0d", session, seq));
+        return;
+      end
+    end
+    txn = env.decided[session][seq[31:0]];
   endtask
 endclass
