@@ -61,6 +61,9 @@ class szp_kill_candidate;
   bit resend;
   longint trigger;
   longint deadline;
+
+  // A later gate cancel of the same sweep went out first
+  bit passed;
 endclass
 
 // A gate cancel seen on m_ord, placed in the serialization order once its audit record names its
@@ -76,6 +79,10 @@ class szp_gate_cancel_txn extends szp_txn;
 endclass
 
 class szp_kill_model;
+  // Cycles from the later of a gate cancel's ruling out and the session's previous gate cancel on
+  // m_ord to the cycle after it is dropped at L, beyond the session's gap
+  localparam longint DROP_MARGIN = 40;
+
   szp_gate_model model;
   int num_sessions;
   int num_accounts;
@@ -111,6 +118,12 @@ class szp_kill_model;
   // Every gate cancel seen on m_ord, for the mass cancel figures
   int wire_count;
   longint wire_last_beat;
+
+  // Gate cancels each session still owes, the first beat of its latest on m_ord and the latest
+  // ledger cycle at which one of its owed gate cancels was ruled out, for the s_ord hold
+  int waiting[MAX_SESSIONS];
+  longint wire_first[MAX_SESSIONS];
+  longint last_drop[MAX_SESSIONS];
 
   // Records by type that reach L while a gate cancel of their order is due, and after it was
   // applied while the order is still live
@@ -155,6 +168,11 @@ class szp_kill_model;
     resends_sent = 0;
     wire_count = 0;
     wire_last_beat = -1;
+    for (int session = 0; session < MAX_SESSIONS; session++) begin
+      waiting[session] = 0;
+      wire_first[session] = -1000;
+      last_drop[session] = -1000;
+    end
   endfunction
 
   function bit armed();
@@ -301,6 +319,7 @@ class szp_kill_model;
     candidate.trigger = ledger;
     candidate.deadline = ledger + resend_bound;
     open_count++;
+    waiting[order.session]++;
     candidates[order.handle].push_back(candidate);
     resends[order.session].push_back(candidate);
     resends_due++;
@@ -329,6 +348,35 @@ class szp_kill_model;
       if (!candidate.sent && candidate.deadline > horizon) horizon = candidate.deadline;
     end
     return horizon;
+  endfunction
+
+  // Cycle by which a kill's sweep has read the last block of a session
+  function longint sweep_read_bound(szp_kill_event kill, int session);
+    return kill.write_cycle + 400 + 2 * longint'(kill.found[session]) * cancel_gap[session];
+  endfunction
+
+  // Last cycle in which s_ord of a session may be held for gate cancels, as known at a cycle: while
+  // one is owed, until each sweep with a match on the session has read its last block, and for a
+  // gate cancel ruled out before it was sent, until it can have been dropped at its L behind the
+  // session's latest gate cancel on m_ord
+  function longint hold_until(int session, longint cycle);
+    longint latest = -1;
+    longint drop;
+    if (waiting[session] > 0) latest = cycle + 2;
+    foreach (events[k]) begin
+      szp_kill_event kill = events[k];
+      longint bound;
+      if (!kill.on || session >= num_sessions) continue;
+      if (kill.target == KILL_SESSION && kill.value != session) continue;
+      if (!kill.taken[session]) bound = cycle + 2;
+      else if (kill.found[session] == 0) continue;
+      else bound = sweep_read_bound(kill, session) + 1;
+      if (bound > latest) latest = bound;
+    end
+    drop = (last_drop[session] > wire_first[session] ? last_drop[session] : wire_first[session]) +
+        cancel_gap[session] + DROP_MARGIN;
+    if (last_drop[session] >= 0 && drop > latest) latest = drop;
+    return latest;
   endfunction
 
   // At quiescence no live order of a killed target is left without a cancel pending
@@ -391,6 +439,7 @@ class szp_kill_model;
       candidate.generation = order.generation;
       candidate.session = session;
       candidate.excused = order.cancel_pending;
+      if (!candidate.excused) waiting[session]++;
       open_count++;
       candidates[handle].push_back(candidate);
       kill.found_list[session].push_back(candidate);
@@ -417,10 +466,31 @@ class szp_kill_model;
     return 0;
   endfunction
 
-  function void close(szp_kill_candidate candidate);
+  function void close(szp_kill_candidate candidate, longint ledger = -1);
+    bit was_due = owed(candidate);
     if (candidate.closed) return;
     candidate.closed = 1;
     open_count--;
+    retired(candidate, was_due, ledger);
+  endfunction
+
+  function void excuse(szp_kill_candidate candidate, longint ledger);
+    bit was_due = owed(candidate);
+    candidate.excused = 1;
+    cancels_dropped++;
+    retired(candidate, was_due, ledger);
+  endfunction
+
+  static function bit owed(szp_kill_candidate candidate);
+    return !candidate.sent && !candidate.excused && !candidate.closed;
+  endfunction
+
+  // A gate cancel no longer owed leaves the session's count, and one ruled out before it was sent
+  // can still wait in the design until it is dropped at its L
+  function void retired(szp_kill_candidate candidate, bit was_due, longint ledger);
+    if (was_due && !owed(candidate)) waiting[candidate.session]--;
+    if (!candidate.sent && ledger > last_drop[candidate.session])
+      last_drop[candidate.session] = ledger;
   endfunction
 
   // A client cancel was accepted, so the gate cancel is dropped unless the venue refuses that
@@ -431,10 +501,8 @@ class szp_kill_model;
     foreach (candidates[order.handle][k]) begin
       szp_kill_candidate candidate = candidates[order.handle][k];
       if (candidate.resend && slot >= candidate.deadline) continue;
-      if (candidate.generation == order.generation && !candidate.sent && !candidate.excused) begin
-        candidate.excused = 1;
-        cancels_dropped++;
-      end
+      if (candidate.generation == order.generation && !candidate.sent && !candidate.excused)
+        excuse(candidate, slot + LEDGER_STAGE);
     end
   endfunction
 
@@ -444,7 +512,7 @@ class szp_kill_model;
     if (!candidates.exists(order.handle)) return;
     foreach (candidates[order.handle][k]) begin
       if (candidates[order.handle][k].generation == order.generation) begin
-        close(candidates[order.handle][k]);
+        close(candidates[order.handle][k], slot + LEDGER_STAGE);
       end
     end
   endfunction
@@ -496,6 +564,7 @@ class szp_kill_model;
     txn.decided = 1;
     wire_count++;
     if (last > wire_last_beat) wire_last_beat = last;
+    if (first > wire_first[session]) wire_first[session] = first;
     return txn;
   endfunction
 
@@ -541,13 +610,15 @@ class szp_kill_model;
       return out;
     end
     kill = candidate.kill;
-    close(candidate);
+    if (owed(candidate)) waiting[candidate.session]--;
     candidate.sent = 1;
+    close(candidate);
 
     // Orders of the same sweep on lower handles that got none can get none any more
     while (!candidate.resend && kill.passed[session] < kill.found_list[session].size() &&
            kill.found_list[session][kill.passed[session]].handle <= int'(out.handle)) begin
       close(kill.found_list[session][kill.passed[session]]);
+      kill.found_list[session][kill.passed[session]].passed = 1;
       kill.passed[session]++;
     end
 
@@ -556,8 +627,7 @@ class szp_kill_model;
       szp_kill_candidate item = candidates[out.handle][k];
       if (item != candidate && item.generation == out.generation && !item.sent &&
           !item.excused) begin
-        item.excused = 1;
-        cancels_dropped++;
+        excuse(item, txn.slot + LEDGER_STAGE);
       end
     end
     if (candidate.session != session) begin

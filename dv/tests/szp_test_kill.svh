@@ -51,22 +51,9 @@ virtual class szp_test_kill_base extends szp_test;
       @(posedge env.misc.clk);
       if (env.misc.rst || !env.model.kill.armed()) continue;
       for (int session = 0; session < env.num_sessions; session++) begin
-        longint allowed = -1;
+        longint allowed = env.model.kill.hold_until(session, env.misc.cycle);
         if (env.order_inputs[session].vif.tvalid && env.order_inputs[session].vif.tready)
           order_beats[session].push_back(env.misc.cycle);
-        foreach (env.model.kill.events[k]) begin
-          szp_kill_event kill = env.model.kill.events[k];
-          longint bound;
-          if (!kill.on) continue;
-          if (!kill.taken[session]) bound = kill.write_cycle + 400;
-          else if (kill.found[session] == 0) continue;
-          else if (kill.sent[session] < kill.found[session] && env.misc.cycle < kill.write_cycle +
-                   400 + 2 * kill.found[session] * env.model.kill.cancel_gap[session])
-            bound = env.misc.cycle + 2;
-          else
-            bound = kill.write_cycle + 400 + kill.found[session] * env.model.kill.cancel_gap[session];
-          if (bound > allowed) allowed = bound;
-        end
         if (refusal_pending(session) && env.misc.cycle + 2 > allowed) allowed = env.misc.cycle + 2;
         if (env.model.kill.resend_horizon(session) + 2 > allowed)
           allowed = env.model.kill.resend_horizon(session) + 2;
@@ -314,8 +301,8 @@ virtual class szp_test_kill_base extends szp_test;
     wait_owed_cancels();
     void'(env.model.kill.missing());
     void'(env.model.kill.stranded(env.cycle));
-    step($sformatf("%0d gate cancels sent again after a refusal, %0d owed",
-                   env.model.kill.resends_sent, env.model.kill.resends_due));
+    step($sformatf("%0d gate cancels sent again after a refusal, %0d still owed",
+                   env.model.kill.resends_sent, env.model.kill.due()));
     env.finish_checks();
   endtask
 endclass
