@@ -320,7 +320,9 @@ class szp_test_commit_audit_stall extends szp_test;
   int write_lead;
   bit stop;
   int commits;
+  int held_total;
   int reached[int];
+  bit held_cycles[longint];
 
   function new(szp_tb_env env);
     super.new(env);
@@ -416,6 +418,19 @@ class szp_test_commit_audit_stall extends szp_test;
     end
   endfunction
 
+  // Cycles in which every s_ord had a beat waiting and was held
+  task watch_held();
+    forever begin
+      bit all_held = 1;
+      @(posedge env.misc.clk);
+      for (int session = 0; session < env.num_sessions; session++) begin
+        if (!env.order_inputs[session].vif.tvalid || env.order_inputs[session].vif.tready)
+          all_held = 0;
+      end
+      if (all_held) held_cycles[env.misc.cycle] = 1;
+    end
+  endtask
+
   task run();
     int rounds = 16;
     int burst = 6;
@@ -424,8 +439,10 @@ class szp_test_commit_audit_stall extends szp_test;
     void'($value$plusargs("burst=%d", burst));
     venue_off();
     bring_up(16, 16);
-    env.active_sessions = env.num_sessions;
     calibrate();
+    fork
+      watch_held();
+    join_none
 
     // Below the high water: records placed around each commit show its boundary
     step("m_aud stalled below the high water, commits with records completing around Tc+8");
@@ -451,39 +468,53 @@ class szp_test_commit_audit_stall extends szp_test;
     end
     env.audit_sink_stalled = 0;
     env.wait_quiet();
+    foreach (reached[offset]) step($sformatf("%0d records at Tc+%0d of a commit below the high water",
+                                             reached[offset], offset));
     expect_reached(reached.exists(7), "a record completing at Tc+7 with m_aud stalled");
     expect_reached(reached.exists(8), "a record completing at Tc+8 with m_aud stalled");
 
-    // Hold up: bursts of commits, then m_aud resumes a few cycles later
+    // Hold up: bursts of commits, and m_aud resumes at a different commit of each burst
     step($sformatf("audit hold up, %0d bursts of %0d commits", rounds, burst));
     reached.delete();
     for (int round = 0; round < rounds; round++) begin
-      u64_t epoch_before;
+      longint commit_cycles[$];
+      u64_t epochs[$];
+      int held = 0;
+      int resume = round % (burst + 1);
       env.audit_sink_stalled = 1;
       start_clients();
       wait_audit_hold(20000);
-      epoch_before = env.model.committed_epoch(env.cycle);
       for (int k = 0; k < burst; k++) begin
-        timed_commit($sformatf("commit %0d of burst %0d under the audit hold", k, round),
-                     commit_cycle);
-        if (k < burst - 1) epoch_before = env.model.committed_epoch(env.cycle);
+        if (k == resume) begin
+          env.audit_sink_stalled = 0;
+          env.audit_sink_ready = 1;
+        end
+        epochs.push_back(env.model.committed_epoch(env.cycle));
+        timed_commit($sformatf("commit %0d of burst %0d", k, round), commit_cycle);
+        commit_cycles.push_back(commit_cycle);
       end
-      env.wait_cycles(round);
       env.audit_sink_stalled = 0;
       env.audit_sink_ready = 1;
       env.wait_cycles(60);
-      note_offsets(commit_cycle, epoch_before);
+      foreach (commit_cycles[k]) begin
+        if (!held_cycles.exists(commit_cycles[k])) continue;
+        held++;
+        note_offsets(commit_cycles[k], epochs[k]);
+      end
       stop_clients();
       env.audit_sink_ready = 0;
       foreach (env.decided[session]) env.decided[session].delete();
-      step($sformatf("burst %0d: last commit at %0d, %0d audit records checked", round,
-                     commit_cycle, env.board.audit.records_checked));
+      step($sformatf("burst %0d: m_aud resumed before commit %0d, %0d commits written under the hold, %0d audit records checked",
+                     round, resume, held, env.board.audit.records_checked));
+      held_total += held;
     end
-    foreach (reached[offset]) step($sformatf("%0d records at Tc+%0d of a commit under the hold",
+    foreach (reached[offset]) step($sformatf("%0d records at Tc+%0d of a commit written under the hold",
                                              reached[offset], offset));
-    step($sformatf("%0d commits in all, peak audit FIFO bound %0d", commits,
-                   env.board.audit.peak));
-    expect_reached(env.board.audit.peak >= env.board.audit.high_water, "the audit high water");
+    step($sformatf("%0d commits in all, %0d under the hold, peak audit FIFO bound %0d", commits,
+                   held_total, env.board.audit.peak));
+    expect_reached(held_total > 0, "a commit written under the audit hold");
+    expect_reached(reached.exists(7) && reached.exists(8),
+                   "records completing at Tc+7 and Tc+8 of a commit written under the hold");
     env.finish_checks();
   endtask
 endclass
