@@ -29,6 +29,10 @@ class szp_kill_event;
   bit taken[MAX_SESSIONS];
   bit overlapped;
 
+  // Latest cycles at which its sweep can start and read each session's last block
+  longint start_bound;
+  longint read_bound[MAX_SESSIONS];
+
   // Orders found live at the boundary in ascending handle order, and how far the sweep has passed
   szp_kill_candidate found_list[MAX_SESSIONS][$];
   int passed[MAX_SESSIONS];
@@ -83,6 +87,20 @@ class szp_kill_model;
   // m_ord to the cycle after it is dropped at L, beyond the session's gap
   localparam longint DROP_MARGIN = 40;
 
+  // Bound on the first beat of a gate cancel sent again, T + 64 + (j + 5) gaps, for a report
+  // completing at T with j such gate cancels of its session waiting ahead of it
+  localparam longint RESEND_LEAD = 64;
+  localparam int RESEND_GAPS = 5;
+
+  // Bound on a sweep's read of a session's last block, from Tk or from its start less 23
+  localparam longint SWEEP_LEAD = 89;
+  localparam longint SWEEP_START = 23;
+  localparam int MATCH_FREE = 12;
+  localparam int BLOCK_HANDLES = 512;
+
+  // Gate cancels sent again of a session waiting for a slot that hold its s_exe
+  localparam int RESEND_EXEC_HOLD = 4;
+
   szp_gate_model model;
   int num_sessions;
   int num_accounts;
@@ -113,7 +131,7 @@ class szp_kill_model;
   szp_kill_candidate resends[MAX_SESSIONS][$];
   int resends_due;
   int resends_sent;
-  longint resend_bound;
+  bit schedule_stale;
 
   // Every gate cancel seen on m_ord, for the mass cancel figures
   int wire_count;
@@ -137,7 +155,6 @@ class szp_kill_model;
     this.model = model;
     this.num_sessions = num_sessions;
     this.num_accounts = num_accounts;
-    resend_bound = 320;
     reset();
   endfunction
 
@@ -166,6 +183,7 @@ class szp_kill_model;
     for (int session = 0; session < MAX_SESSIONS; session++) resends[session].delete();
     resends_due = 0;
     resends_sent = 0;
+    schedule_stale = 1;
     wire_count = 0;
     wire_last_beat = -1;
     for (int session = 0; session < MAX_SESSIONS; session++) begin
@@ -245,6 +263,7 @@ class szp_kill_model;
     end
 
     events.push_back(kill);
+    schedule_stale = 1;
     case (target)
       KILL_GLOBAL: global_events.push_back(kill);
       KILL_SESSION: session_events[value].push_back(kill);
@@ -309,7 +328,14 @@ class szp_kill_model;
   function void refused(szp_model_order order, longint done_cycle, longint ledger);
     szp_kill_event kill = governing(order.session, order.account, done_cycle);
     szp_kill_candidate candidate;
+    int ahead = 0;
     if (kill == null) return;
+
+    // Gate cancels sent again that can still wait ahead of this one
+    foreach (resends[order.session][k]) begin
+      szp_kill_candidate other = resends[order.session][k];
+      if (!other.sent && other.deadline >= ledger) ahead++;
+    end
     candidate = new();
     candidate.kill = kill;
     candidate.handle = order.handle;
@@ -317,7 +343,8 @@ class szp_kill_model;
     candidate.session = order.session;
     candidate.resend = 1;
     candidate.trigger = ledger;
-    candidate.deadline = ledger + resend_bound;
+    candidate.deadline = done_cycle + RESEND_LEAD + longint'(ahead + RESEND_GAPS) *
+        cancel_gap[order.session];
     open_count++;
     waiting[order.session]++;
     candidates[order.handle].push_back(candidate);
@@ -352,7 +379,67 @@ class szp_kill_model;
 
   // Cycle by which a kill's sweep has read the last block of a session
   function longint sweep_read_bound(szp_kill_event kill, int session);
-    return kill.write_cycle + 400 + 2 * longint'(kill.found[session]) * cancel_gap[session];
+    if (schedule_stale) plan_sweeps();
+    return kill.read_bound[session];
+  endfunction
+
+  // Latest start of each kill's sweep and latest read of each session's last block. One sweep runs
+  // at a time and the next starts once it ends and 23 cycles after the Tk of every kill written so
+  // far. Each kill is taken as a sweep of its own after every earlier one, which can only move its
+  // bound later, and its bound counts the matches of every kill written while it waits.
+  function void plan_sweeps();
+    longint previous_end = -1;
+    longint blocks = longint'(model.num_handles / BLOCK_HANDLES);
+    schedule_stale = 0;
+    foreach (events[k]) begin
+      szp_kill_event kill = events[k];
+      longint start;
+      longint origin;
+      longint total = 0;
+      longint end_bound = -1;
+      int found_total[MAX_SESSIONS];
+      bit moved = 1;
+      if (!kill.on) continue;
+      start = kill.write_cycle + SWEEP_START;
+      if (previous_end + 1 > start) start = previous_end + 1;
+      while (moved) begin
+        moved = 0;
+        foreach (events[later]) begin
+          if (later > k && events[later].on && events[later].write_cycle < start &&
+              events[later].write_cycle + SWEEP_START > start) begin
+            start = events[later].write_cycle + SWEEP_START;
+            moved = 1;
+          end
+        end
+      end
+      kill.start_bound = start;
+      for (int session = 0; session < MAX_SESSIONS; session++) found_total[session] = 0;
+      foreach (events[other]) begin
+        if (!events[other].on) continue;
+        if (other != k && (other < k || events[other].write_cycle >= start)) continue;
+        for (int session = 0; session < num_sessions; session++)
+          found_total[session] += events[other].found[session];
+      end
+      for (int session = 0; session < num_sessions; session++) total += found_total[session];
+      origin = start - SWEEP_START;
+      for (int session = 0; session < MAX_SESSIONS; session++) begin
+        longint own = longint'(found_total[session]);
+        longint beyond = own > MATCH_FREE ? own - MATCH_FREE : 0;
+        kill.read_bound[session] = origin + SWEEP_LEAD +
+            longint'(num_sessions + 1) * (blocks + 1) + 4 * total +
+            longint'(2 * num_sessions + 3) * own + beyond * cancel_gap[session];
+        if (session < num_sessions && kill.read_bound[session] > end_bound)
+          end_bound = kill.read_bound[session];
+      end
+      if (end_bound > previous_end) previous_end = end_bound;
+    end
+  endfunction
+
+  // Gate cancels sent again of a session that can still be waiting for a slot
+  function int resends_waiting(int session);
+    int count = 0;
+    foreach (resends[session][k]) if (owed(resends[session][k])) count++;
+    return count;
   endfunction
 
   // Last cycle in which s_ord of a session may be held for gate cancels, as known at a cycle: while
@@ -429,6 +516,7 @@ class szp_kill_model;
 
   function void take_candidates(szp_kill_event kill, int session);
     kill.taken[session] = 1;
+    schedule_stale = 1;
     foreach (model.orders[handle]) begin
       szp_model_order order = model.orders[handle];
       szp_kill_candidate candidate;
@@ -583,18 +671,19 @@ class szp_kill_model;
     // Oldest kill that found the order and whose gate cancels on the session have not yet passed
     // its handle, because one sweep sends in ascending handle order
     if (candidates.exists(out.handle)) begin
+      // A gate cancel sent again leaves ahead of every sweep gate cancel that has no slot yet, and
+      // takes a slot only after its report's L
       foreach (candidates[out.handle][k]) begin
         szp_kill_candidate item = candidates[out.handle][k];
-        if (item.generation == out.generation && !item.sent && !item.closed && candidate == null &&
-            !item.resend && item.kill.last_handle[session] < int'(out.handle) &&
-            (!owed_again(out.handle, out.generation) || !due_below(item))) begin
+        if (item.generation == out.generation && owed(item) && candidate == null &&
+            item.resend && item.trigger < txn.slot) begin
           candidate = item;
         end
       end
       foreach (candidates[out.handle][k]) begin
         szp_kill_candidate item = candidates[out.handle][k];
         if (item.generation == out.generation && !item.sent && !item.closed && candidate == null &&
-            item.resend && !item.excused) begin
+            !item.resend && item.kill.last_handle[session] < int'(out.handle)) begin
           candidate = item;
         end
       end
@@ -677,6 +766,15 @@ class szp_kill_model;
       apply_resend(txn, candidate, out);
       return order == null ? out : expected;
     end
+    foreach (resends[session][k]) begin
+      szp_kill_candidate other = resends[session][k];
+      if (owed(other) && other.trigger < txn.slot) begin
+        model.error($sformatf(
+                    "sweep gate cancel for handle %0d in slot %0d ahead of the gate cancel owed to handle %0d since L=%0d",
+                    out.handle, txn.slot, other.handle, other.trigger));
+        break;
+      end
+    end
     if (kill.sent[session] > 0 && int'(out.handle) <= kill.last_handle[session]) begin
       model.error($sformatf("gate cancel for handle %0d after handle %0d in the same sweep",
                             out.handle, kill.last_handle[session]));
@@ -702,29 +800,6 @@ class szp_kill_model;
     return order == null ? out : expected;
   endfunction
 
-  // Whether a gate cancel sent again is owed to an order
-  function bit owed_again(int handle, int generation);
-    foreach (candidates[handle][k]) begin
-      szp_kill_candidate item = candidates[handle][k];
-      if (item.resend && item.generation == generation && !item.sent && !item.excused &&
-          !item.closed) begin
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  // Whether the sweep that found an order still owes a gate cancel on a lower handle, so that a gate
-  // cancel for this order now cannot be the sweep's
-  function bit due_below(szp_kill_candidate item);
-    foreach (item.kill.found_list[item.session][k]) begin
-      szp_kill_candidate other = item.kill.found_list[item.session][k];
-      if (other.handle >= item.handle) break;
-      if (!other.sent && !other.excused && !other.closed) return 1;
-    end
-    return 0;
-  endfunction
-
   // A gate cancel sent again comes after the report that refused the cancel or replace, and
   // within its bound
   function void apply_resend(szp_gate_cancel_txn txn, szp_kill_candidate candidate,
@@ -732,10 +807,20 @@ class szp_kill_model;
     szp_kill_event kill = candidate.kill;
     resends_sent++;
     kill.resent[txn.session]++;
-    if (txn.slot + LEDGER_STAGE <= candidate.trigger) begin
+    if (txn.slot <= candidate.trigger) begin
       model.error($sformatf(
                   "gate cancel for handle %0d in slot %0d, owed only from the refusal at L=%0d",
                   out.handle, txn.slot, candidate.trigger));
+    end
+    foreach (resends[txn.session][k]) begin
+      szp_kill_candidate other = resends[txn.session][k];
+      if (other == candidate) break;
+      if (owed(other) && other.trigger < candidate.trigger) begin
+        model.error($sformatf(
+                    "gate cancel for handle %0d sent again ahead of the one owed to handle %0d since L=%0d",
+                    out.handle, other.handle, other.trigger));
+        break;
+      end
     end
     if (txn.first_beat > candidate.deadline) begin
       model.error($sformatf(

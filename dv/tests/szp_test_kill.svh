@@ -52,28 +52,35 @@ virtual class szp_test_kill_base extends szp_test;
       if (env.misc.rst || !env.model.kill.armed()) continue;
       for (int session = 0; session < env.num_sessions; session++) begin
         longint allowed = env.model.kill.hold_until(session, env.misc.cycle);
+        int refusals = refusals_pending(session);
         if (env.order_inputs[session].vif.tvalid && env.order_inputs[session].vif.tready)
           order_beats[session].push_back(env.misc.cycle);
-        if (refusal_pending(session) && env.misc.cycle + 2 > allowed) allowed = env.misc.cycle + 2;
+        if (refusals > 0 && env.misc.cycle + 2 > allowed) allowed = env.misc.cycle + 2;
         if (env.model.kill.resend_horizon(session) + 2 > allowed)
           allowed = env.model.kill.resend_horizon(session) + 2;
         if (allowed > env.order_inputs[session].stall_allowed_until)
           env.order_inputs[session].stall_allowed_until = allowed;
+
+        // Four gate cancels sent again waiting for a slot hold s_exe
+        if (env.model.kill.resends_waiting(session) + refusals >= szp_kill_model::RESEND_EXEC_HOLD &&
+            env.exec_inputs[session].stall_allowed_until < env.misc.cycle + 2)
+          env.exec_inputs[session].stall_allowed_until = env.misc.cycle + 2;
       end
     end
   endtask
 
   // A refusal of a cancel or replace not yet applied by the model can owe a gate cancel, which
   // holds s_ord from its L
-  function bit refusal_pending(int session);
+  function int refusals_pending(int session);
+    int count = 0;
     foreach (env.board.serial[position]) begin
       szp_txn txn = env.board.serial[position];
       exec_rec_t report;
       if (txn.kind != KIND_EXEC || txn.session != session) continue;
       report = txn.exec();
-      if (report.msg_type inside {EXEC_CANCEL_REJECTED, EXEC_REPLACE_REJECTED}) return 1;
+      if (report.msg_type inside {EXEC_CANCEL_REJECTED, EXEC_REPLACE_REJECTED}) count++;
     end
-    return 0;
+    return count;
   endfunction
 
   // Keep venue reports that could race a gate cancel back while the venue is frozen
@@ -240,7 +247,7 @@ virtual class szp_test_kill_base extends szp_test;
 
   // Wait until the model has applied a number of gate cancels, at most the bound of one sent again
   task wait_gate_cancels(int count);
-    longint limit = env.cycle + env.model.kill.resend_bound + 200;
+    longint limit = env.cycle + 2000;
     while (env.model.kill.cancels_seen < count && env.cycle < limit) env.wait_cycles(1);
     env.wait_quiet(8);
   endtask
@@ -289,7 +296,7 @@ virtual class szp_test_kill_base extends szp_test;
   // Wait for every gate cancel still owed, up to the bound of the latest one, and check that no
   // live order of a killed target is left without a cancel
   task wait_owed_cancels();
-    longint limit = env.cycle + env.model.kill.resend_bound + 2000;
+    longint limit = env.cycle + 6000;
     env.wait_quiet();
     while (env.model.kill.due() > 0 && env.cycle < limit) begin
       env.wait_cycles(16);
