@@ -25,8 +25,13 @@ class szp_kill_event;
   longint first_beat[MAX_SESSIONS];
   longint last_beat[MAX_SESSIONS];
   int found[MAX_SESSIONS];
+  int resent[MAX_SESSIONS];
   bit taken[MAX_SESSIONS];
   bit overlapped;
+
+  // Latest cycles at which its sweep can start and read each session's last block
+  longint start_bound;
+  longint read_bound[MAX_SESSIONS];
 
   // Orders found live at the boundary in ascending handle order, and how far the sweep has passed
   szp_kill_candidate found_list[MAX_SESSIONS][$];
@@ -54,6 +59,15 @@ class szp_kill_candidate;
   bit sent;
   bit excused;
   bit closed;
+
+  // A gate cancel sent again after the venue refused a cancel or replace under the kill, with the
+  // ledger cycle of that report and the latest first beat the bound allows
+  bit resend;
+  longint trigger;
+  longint deadline;
+
+  // A later gate cancel of the same sweep went out first
+  bit passed;
 endclass
 
 // A gate cancel seen on m_ord, placed in the serialization order once its audit record names its
@@ -69,6 +83,24 @@ class szp_gate_cancel_txn extends szp_txn;
 endclass
 
 class szp_kill_model;
+  // Cycles from the later of a gate cancel's ruling out and the session's previous gate cancel on
+  // m_ord to the cycle after it is dropped at L, beyond the session's gap
+  localparam longint DROP_MARGIN = 40;
+
+  // Bound on the first beat of a gate cancel sent again, T + 64 + (j + 5) gaps, for a report
+  // completing at T with j such gate cancels of its session waiting ahead of it
+  localparam longint RESEND_LEAD = 64;
+  localparam int RESEND_GAPS = 5;
+
+  // Bound on a sweep's read of a session's last block, from Tk or from its start less 23
+  localparam longint SWEEP_LEAD = 89;
+  localparam longint SWEEP_START = 23;
+  localparam int MATCH_FREE = 12;
+  localparam int BLOCK_HANDLES = 512;
+
+  // Gate cancels sent again of a session waiting for a slot that hold its s_exe
+  localparam int RESEND_EXEC_HOLD = 4;
+
   szp_gate_model model;
   int num_sessions;
   int num_accounts;
@@ -94,6 +126,22 @@ class szp_kill_model;
   int cancels_dropped;
   int next_id;
   int next_txn;
+
+  // Gate cancels sent again after a refused cancel or replace, by session in trigger order
+  szp_kill_candidate resends[MAX_SESSIONS][$];
+  int resends_due;
+  int resends_sent;
+  bit schedule_stale;
+
+  // Every gate cancel seen on m_ord, for the mass cancel figures
+  int wire_count;
+  longint wire_last_beat;
+
+  // Gate cancels each session still owes, the first beat of its latest on m_ord and the latest
+  // ledger cycle at which one of its owed gate cancels was ruled out, for the s_ord hold
+  int waiting[MAX_SESSIONS];
+  longint wire_first[MAX_SESSIONS];
+  longint last_drop[MAX_SESSIONS];
 
   // Records by type that reach L while a gate cancel of their order is due, and after it was
   // applied while the order is still live
@@ -132,6 +180,17 @@ class szp_kill_model;
     open_count = 0;
     cancels_seen = 0;
     cancels_dropped = 0;
+    for (int session = 0; session < MAX_SESSIONS; session++) resends[session].delete();
+    resends_due = 0;
+    resends_sent = 0;
+    schedule_stale = 1;
+    wire_count = 0;
+    wire_last_beat = -1;
+    for (int session = 0; session < MAX_SESSIONS; session++) begin
+      waiting[session] = 0;
+      wire_first[session] = -1000;
+      last_drop[session] = -1000;
+    end
   endfunction
 
   function bit armed();
@@ -154,7 +213,7 @@ class szp_kill_model;
 
   function void write_account(int account, bit on, longint cycle);
     bit was_on = account_on.exists(account) && account_on[account];
-    if (on != was_on) add_event(KILL_ACCOUNT, account, on, cycle);
+    if (on != was_on || on) add_event(KILL_ACCOUNT, account, on, cycle);
     account_on[account] = on;
   endfunction
 
@@ -187,6 +246,7 @@ class szp_kill_model;
       kill.first_beat[session] = -1;
       kill.last_beat[session] = -1;
       kill.found[session] = 0;
+      kill.resent[session] = 0;
       kill.passed[session] = 0;
       kill.taken[session] = !on || session >= num_sessions ||
           (target == KILL_SESSION && session != value);
@@ -203,6 +263,7 @@ class szp_kill_model;
     end
 
     events.push_back(kill);
+    schedule_stale = 1;
     case (target)
       KILL_GLOBAL: global_events.push_back(kill);
       KILL_SESSION: session_events[value].push_back(kill);
@@ -219,7 +280,7 @@ class szp_kill_model;
     foreach (candidates[handle]) begin
       foreach (candidates[handle][k]) begin
         szp_kill_candidate candidate = candidates[handle][k];
-        if (candidate.kill == kill && !candidate.sent && !candidate.excused)
+        if (candidate.kill == kill && !candidate.resend && !candidate.sent && !candidate.excused)
           return 1;
       end
     end
@@ -238,6 +299,189 @@ class szp_kill_model;
     if (in_force(session_events[session], done_cycle)) return 1;
     if (account_events.exists(account) && in_force(account_events[account], done_cycle)) return 1;
     return 0;
+  endfunction
+
+  // The kill that governs a record of a session and account completing at T, the latest when
+  // several do, or null
+  static function szp_kill_event in_force_event(szp_kill_event history[$], longint done_cycle);
+    szp_kill_event last = null;
+    foreach (history[k]) if (history[k].boundary <= done_cycle) last = history[k];
+    return last != null && last.on ? last : null;
+  endfunction
+
+  function szp_kill_event governing(int session, int account, longint done_cycle);
+    szp_kill_event options[$];
+    szp_kill_event found = null;
+    options.push_back(in_force_event(global_events, done_cycle));
+    options.push_back(in_force_event(session_events[session], done_cycle));
+    if (account_events.exists(account))
+      options.push_back(in_force_event(account_events[account], done_cycle));
+    foreach (options[k]) begin
+      if (options[k] != null && (found == null || options[k].write_cycle > found.write_cycle))
+        found = options[k];
+    end
+    return found;
+  endfunction
+
+  // The venue refused a cancel or replace of a live order with no cancel pending while a kill
+  // governs the report, so the gate owes the order another gate cancel
+  function void refused(szp_model_order order, longint done_cycle, longint ledger);
+    szp_kill_event kill = governing(order.session, order.account, done_cycle);
+    szp_kill_candidate candidate;
+    int ahead = 0;
+    if (kill == null) return;
+
+    // Gate cancels sent again that can still wait ahead of this one
+    foreach (resends[order.session][k]) begin
+      szp_kill_candidate other = resends[order.session][k];
+      if (!other.sent && other.deadline >= ledger) ahead++;
+    end
+    candidate = new();
+    candidate.kill = kill;
+    candidate.handle = order.handle;
+    candidate.generation = order.generation;
+    candidate.session = order.session;
+    candidate.resend = 1;
+    candidate.trigger = ledger;
+    candidate.deadline = done_cycle + RESEND_LEAD + longint'(ahead + RESEND_GAPS) *
+        cancel_gap[order.session];
+    open_count++;
+    waiting[order.session]++;
+    candidates[order.handle].push_back(candidate);
+    resends[order.session].push_back(candidate);
+    resends_due++;
+    $display("kill model: handle %0d of session %0d is owed a gate cancel again after a refusal at L=%0d under %s",
+             order.handle, order.session, ledger, kill.describe());
+  endfunction
+
+  // Gate cancels owed and neither sent nor ruled out
+  function int due(int session = -1);
+    int count = 0;
+    foreach (candidates[handle]) begin
+      foreach (candidates[handle][k]) begin
+        szp_kill_candidate candidate = candidates[handle][k];
+        if (session >= 0 && candidate.session != session) continue;
+        if (!candidate.sent && !candidate.excused && !candidate.closed) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Latest cycle at which a gate cancel sent again on a session can still start or be dropped
+  function longint resend_horizon(int session);
+    longint horizon = -1;
+    foreach (resends[session][k]) begin
+      szp_kill_candidate candidate = resends[session][k];
+      if (!candidate.sent && candidate.deadline > horizon) horizon = candidate.deadline;
+    end
+    return horizon;
+  endfunction
+
+  // Cycle by which a kill's sweep has read the last block of a session
+  function longint sweep_read_bound(szp_kill_event kill, int session);
+    if (schedule_stale) plan_sweeps();
+    return kill.read_bound[session];
+  endfunction
+
+  // Latest start of each kill's sweep and latest read of each session's last block. One sweep runs
+  // at a time and the next starts once it ends and 23 cycles after the Tk of every kill written so
+  // far. Each kill is taken as a sweep of its own after every earlier one, which can only move its
+  // bound later, and its bound counts the matches of every kill written while it waits.
+  function void plan_sweeps();
+    longint previous_end = -1;
+    longint blocks = longint'(model.num_handles / BLOCK_HANDLES);
+    schedule_stale = 0;
+    foreach (events[k]) begin
+      szp_kill_event kill = events[k];
+      longint start;
+      longint origin;
+      longint total = 0;
+      longint end_bound = -1;
+      int found_total[MAX_SESSIONS];
+      bit moved = 1;
+      if (!kill.on) continue;
+      start = kill.write_cycle + SWEEP_START;
+      if (previous_end + 1 > start) start = previous_end + 1;
+      while (moved) begin
+        moved = 0;
+        foreach (events[later]) begin
+          if (later > k && events[later].on && events[later].write_cycle < start &&
+              events[later].write_cycle + SWEEP_START > start) begin
+            start = events[later].write_cycle + SWEEP_START;
+            moved = 1;
+          end
+        end
+      end
+      kill.start_bound = start;
+      for (int session = 0; session < MAX_SESSIONS; session++) found_total[session] = 0;
+      foreach (events[other]) begin
+        if (!events[other].on) continue;
+        if (other != k && (other < k || events[other].write_cycle >= start)) continue;
+        for (int session = 0; session < num_sessions; session++)
+          found_total[session] += events[other].found[session];
+      end
+      for (int session = 0; session < num_sessions; session++) total += found_total[session];
+      origin = start - SWEEP_START;
+      for (int session = 0; session < MAX_SESSIONS; session++) begin
+        longint own = longint'(found_total[session]);
+        longint beyond = own > MATCH_FREE ? own - MATCH_FREE : 0;
+        kill.read_bound[session] = origin + SWEEP_LEAD +
+            longint'(num_sessions + 1) * (blocks + 1) + 4 * total +
+            longint'(2 * num_sessions + 3) * own + beyond * cancel_gap[session];
+        if (session < num_sessions && kill.read_bound[session] > end_bound)
+          end_bound = kill.read_bound[session];
+      end
+      if (end_bound > previous_end) previous_end = end_bound;
+    end
+  endfunction
+
+  // Gate cancels sent again of a session that can still be waiting for a slot
+  function int resends_waiting(int session);
+    int count = 0;
+    foreach (resends[session][k]) if (owed(resends[session][k])) count++;
+    return count;
+  endfunction
+
+  // Last cycle in which s_ord of a session may be held for gate cancels, as known at a cycle: while
+  // one is owed, until each sweep with a match on the session has read its last block, and for a
+  // gate cancel ruled out before it was sent, until it can have been dropped at its L behind the
+  // session's latest gate cancel on m_ord
+  function longint hold_until(int session, longint cycle);
+    longint latest = -1;
+    longint drop;
+    if (waiting[session] > 0) latest = cycle + 2;
+    foreach (events[k]) begin
+      szp_kill_event kill = events[k];
+      longint bound;
+      if (!kill.on || session >= num_sessions) continue;
+      if (kill.target == KILL_SESSION && kill.value != session) continue;
+      if (!kill.taken[session]) bound = cycle + 2;
+      else if (kill.found[session] == 0) continue;
+      else bound = sweep_read_bound(kill, session) + 1;
+      if (bound > latest) latest = bound;
+    end
+    drop = (last_drop[session] > wire_first[session] ? last_drop[session] : wire_first[session]) +
+        cancel_gap[session] + DROP_MARGIN;
+    if (last_drop[session] >= 0 && drop > latest) latest = drop;
+    return latest;
+  endfunction
+
+  // At quiescence no live order of a killed target is left without a cancel pending
+  function int stranded(longint cycle);
+    int count = 0;
+    foreach (model.orders[handle]) begin
+      szp_model_order order = model.orders[handle];
+      if (!order.live || order.cancel_pending) continue;
+      if (!killed(order.session, order.account, cycle)) continue;
+      count++;
+      if (count <= 10) begin
+        model.error($sformatf(
+                    "handle %0d generation %0d (session %0d, account %0d) is live under a kill at quiescence with no cancel pending",
+                    handle, order.generation, order.session, order.account));
+      end
+    end
+    if (count > 10) model.error($sformatf("%0d orders in all are live under a kill with no cancel pending", count));
+    return count;
   endfunction
 
   function bit targets(szp_kill_event kill, szp_model_order order);
@@ -272,6 +516,7 @@ class szp_kill_model;
 
   function void take_candidates(szp_kill_event kill, int session);
     kill.taken[session] = 1;
+    schedule_stale = 1;
     foreach (model.orders[handle]) begin
       szp_model_order order = model.orders[handle];
       szp_kill_candidate candidate;
@@ -282,6 +527,7 @@ class szp_kill_model;
       candidate.generation = order.generation;
       candidate.session = session;
       candidate.excused = order.cancel_pending;
+      if (!candidate.excused) waiting[session]++;
       open_count++;
       candidates[handle].push_back(candidate);
       kill.found_list[session].push_back(candidate);
@@ -308,32 +554,53 @@ class szp_kill_model;
     return 0;
   endfunction
 
-  function void close(szp_kill_candidate candidate);
+  function void close(szp_kill_candidate candidate, longint ledger = -1);
+    bit was_due = owed(candidate);
     if (candidate.closed) return;
     candidate.closed = 1;
     open_count--;
+    retired(candidate, was_due, ledger);
+  endfunction
+
+  function void excuse(szp_kill_candidate candidate, longint ledger);
+    bit was_due = owed(candidate);
+    candidate.excused = 1;
+    cancels_dropped++;
+    retired(candidate, was_due, ledger);
+  endfunction
+
+  static function bit owed(szp_kill_candidate candidate);
+    return !candidate.sent && !candidate.excused && !candidate.closed;
+  endfunction
+
+  // A gate cancel no longer owed leaves the session's count, and one ruled out before it was sent
+  // can still wait in the design until it is dropped at its L
+  function void retired(szp_kill_candidate candidate, bit was_due, longint ledger);
+    if (was_due && !owed(candidate)) waiting[candidate.session]--;
+    if (!candidate.sent && ledger > last_drop[candidate.session])
+      last_drop[candidate.session] = ledger;
   endfunction
 
   // A client cancel was accepted, so the gate cancel is dropped unless the venue refuses that
-  // cancel before the gate cancel reaches L
-  function void order_cancelled(szp_model_order order);
+  // cancel before the gate cancel reaches L. A gate cancel sent again whose bound has passed by
+  // this slot should have been applied already, so it stays missing.
+  function void order_cancelled(szp_model_order order, longint slot);
     if (!candidates.exists(order.handle)) return;
     foreach (candidates[order.handle][k]) begin
       szp_kill_candidate candidate = candidates[order.handle][k];
-      if (candidate.generation == order.generation && !candidate.sent && !candidate.excused) begin
-        candidate.excused = 1;
-        cancels_dropped++;
-      end
+      if (candidate.resend && slot >= candidate.deadline) continue;
+      if (candidate.generation == order.generation && !candidate.sent && !candidate.excused)
+        excuse(candidate, slot + LEDGER_STAGE);
     end
   endfunction
 
   // The order ended, so no gate cancel can follow
-  function void order_closed(szp_model_order order);
-    order_cancelled(order);
+  function void order_closed(szp_model_order order, longint slot);
+    order_cancelled(order, slot);
     if (!candidates.exists(order.handle)) return;
     foreach (candidates[order.handle][k]) begin
       if (candidates[order.handle][k].generation == order.generation) begin
-        close(candidates[order.handle][k]);
+        close(candidates[order.handle][k], slot + LEDGER_STAGE);
       end
     end
   endfunction
@@ -383,6 +650,9 @@ class szp_kill_model;
     txn.first_beat = first;
     txn.last_beat = last;
     txn.decided = 1;
+    wire_count++;
+    if (last > wire_last_beat) wire_last_beat = last;
+    if (first > wire_first[session]) wire_first[session] = first;
     return txn;
   endfunction
 
@@ -401,10 +671,19 @@ class szp_kill_model;
     // Oldest kill that found the order and whose gate cancels on the session have not yet passed
     // its handle, because one sweep sends in ascending handle order
     if (candidates.exists(out.handle)) begin
+      // A gate cancel sent again leaves ahead of every sweep gate cancel that has no slot yet, and
+      // takes a slot only after its report's L
+      foreach (candidates[out.handle][k]) begin
+        szp_kill_candidate item = candidates[out.handle][k];
+        if (item.generation == out.generation && owed(item) && candidate == null &&
+            item.resend && item.trigger < txn.slot) begin
+          candidate = item;
+        end
+      end
       foreach (candidates[out.handle][k]) begin
         szp_kill_candidate item = candidates[out.handle][k];
         if (item.generation == out.generation && !item.sent && !item.closed && candidate == null &&
-            item.kill.last_handle[session] < int'(out.handle)) begin
+            !item.resend && item.kill.last_handle[session] < int'(out.handle)) begin
           candidate = item;
         end
       end
@@ -420,13 +699,15 @@ class szp_kill_model;
       return out;
     end
     kill = candidate.kill;
-    close(candidate);
+    if (owed(candidate)) waiting[candidate.session]--;
     candidate.sent = 1;
+    close(candidate);
 
     // Orders of the same sweep on lower handles that got none can get none any more
-    while (kill.passed[session] < kill.found_list[session].size() &&
+    while (!candidate.resend && kill.passed[session] < kill.found_list[session].size() &&
            kill.found_list[session][kill.passed[session]].handle <= int'(out.handle)) begin
       close(kill.found_list[session][kill.passed[session]]);
+      kill.found_list[session][kill.passed[session]].passed = 1;
       kill.passed[session]++;
     end
 
@@ -435,8 +716,7 @@ class szp_kill_model;
       szp_kill_candidate item = candidates[out.handle][k];
       if (item != candidate && item.generation == out.generation && !item.sent &&
           !item.excused) begin
-        item.excused = 1;
-        cancels_dropped++;
+        excuse(item, txn.slot + LEDGER_STAGE);
       end
     end
     if (candidate.session != session) begin
@@ -482,6 +762,19 @@ class szp_kill_model;
                             session, txn.first_beat - last_first_beat[session], cancel_gap[session]));
     end
     last_first_beat[session] = txn.first_beat;
+    if (candidate.resend) begin
+      apply_resend(txn, candidate, out);
+      return order == null ? out : expected;
+    end
+    foreach (resends[session][k]) begin
+      szp_kill_candidate other = resends[session][k];
+      if (owed(other) && other.trigger < txn.slot) begin
+        model.error($sformatf(
+                    "sweep gate cancel for handle %0d in slot %0d ahead of the gate cancel owed to handle %0d since L=%0d",
+                    out.handle, txn.slot, other.handle, other.trigger));
+        break;
+      end
+    end
     if (kill.sent[session] > 0 && int'(out.handle) <= kill.last_handle[session]) begin
       model.error($sformatf("gate cancel for handle %0d after handle %0d in the same sweep",
                             out.handle, kill.last_handle[session]));
@@ -507,6 +800,36 @@ class szp_kill_model;
     return order == null ? out : expected;
   endfunction
 
+  // A gate cancel sent again comes after the report that refused the cancel or replace, and
+  // within its bound
+  function void apply_resend(szp_gate_cancel_txn txn, szp_kill_candidate candidate,
+                             order_rec_t out);
+    szp_kill_event kill = candidate.kill;
+    resends_sent++;
+    kill.resent[txn.session]++;
+    if (txn.slot <= candidate.trigger) begin
+      model.error($sformatf(
+                  "gate cancel for handle %0d in slot %0d, owed only from the refusal at L=%0d",
+                  out.handle, txn.slot, candidate.trigger));
+    end
+    foreach (resends[txn.session][k]) begin
+      szp_kill_candidate other = resends[txn.session][k];
+      if (other == candidate) break;
+      if (owed(other) && other.trigger < candidate.trigger) begin
+        model.error($sformatf(
+                    "gate cancel for handle %0d sent again ahead of the one owed to handle %0d since L=%0d",
+                    out.handle, other.handle, other.trigger));
+        break;
+      end
+    end
+    if (txn.first_beat > candidate.deadline) begin
+      model.error($sformatf(
+                  "gate cancel for handle %0d sent again at cycle %0d, %0d cycles after the refusal at L=%0d, later than its bound of %0d",
+                  out.handle, txn.first_beat, txn.first_beat - candidate.trigger, candidate.trigger,
+                  candidate.deadline - candidate.trigger));
+    end
+  endfunction
+
   static function string fields_differ(order_rec_t expected, order_rec_t out);
     string text = "";
     if (expected.msg_type != out.msg_type)
@@ -530,17 +853,24 @@ class szp_kill_model;
   endfunction
 
   // Every order live at a boundary got its gate cancel unless something ended it first
-  function int missing(bit report = 1);
+  function int missing(bit report = 1, bit with_resends = 1);
     int count = 0;
     foreach (candidates[handle]) begin
       foreach (candidates[handle][k]) begin
         szp_kill_candidate candidate = candidates[handle][k];
-        if (candidate.sent || candidate.excused) continue;
+        if (candidate.sent || candidate.excused || (candidate.resend && !with_resends)) continue;
         count++;
         if (report && count <= 10) begin
-          model.error($sformatf(
-                      "handle %0d generation %0d on session %0d was live at the boundary of %s and got no gate cancel",
-                      handle, candidate.generation, candidate.session, candidate.kill.describe()));
+          if (candidate.resend) begin
+            model.error($sformatf(
+                        "handle %0d generation %0d on session %0d got no gate cancel after the venue refused at L=%0d under %s",
+                        handle, candidate.generation, candidate.session, candidate.trigger,
+                        candidate.kill.describe()));
+          end else begin
+            model.error($sformatf(
+                        "handle %0d generation %0d on session %0d was live at the boundary of %s and got no gate cancel",
+                        handle, candidate.generation, candidate.session, candidate.kill.describe()));
+          end
         end
       end
     end
