@@ -54,7 +54,8 @@ module szp_cuckoo_core
     output logic chain_idle,
     output logic chain_read,
     output logic [SIDX_W-1:0] chain_read_sidx,
-    output logic [VALUE_W-1:0] move_value
+    output logic [VALUE_W-1:0] move_value,
+    output logic [CAM_DEPTH-1:0] parked
 );
 
   typedef struct packed {
@@ -559,5 +560,6 @@ module szp_cuckoo_core
   assign chain_read = chain_start;
   assign chain_read_sidx = chain_pick;
   assign move_value = stash_data[move_sidx];
+  assign parked = cam_valid;
 
 endmodule

@@ -44,6 +44,8 @@ module szp_lookup_coid
   localparam int unsigned PLAN = STAGE_VERDICT;
   localparam int unsigned RETRY_DEPTH = 4;
   localparam int unsigned RETRY_LAST = 4;
+  localparam int unsigned PARK_DEPTH = 8;
+  localparam int unsigned LOAD_W = $clog2(PARK_DEPTH + LAST - PLAN + 2);
 
   typedef struct packed {
     logic valid;
@@ -98,6 +100,13 @@ module szp_lookup_coid
   logic unused_chain_idle;
   logic [VALUE_W-1:0] move_value;
   logic unused_move_value;
+  logic [PARK_DEPTH-1:0] parked;
+
+  // Slot RAM writes that may still park a removal
+  logic location_block;
+  logic [LOAD_W-1:0] write_load;
+  logic place_room;
+  logic move_room;
 
   // Delete pipeline
   logic delete_request;
@@ -147,7 +156,8 @@ module szp_lookup_coid
       .ROWS(ROWS),
       .LANES(1),
       .RESERVED(4),
-      .BUSY(1)
+      .BUSY(1),
+      .CAM_DEPTH(PARK_DEPTH)
   ) u_core (
       .clk              (clk),
       .rst              (rst),
@@ -177,7 +187,8 @@ module szp_lookup_coid
       .chain_idle       (unused_chain_idle),
       .chain_read       (chain_read),
       .chain_read_sidx  (chain_read_sidx),
-      .move_value       (move_value)
+      .move_value       (move_value),
+      .parked           (parked)
   );
 
   szp_lookup_coid_location #(
@@ -204,7 +215,7 @@ module szp_lookup_coid
       .move_row             (events.move.row[ROW_W-1:0]),
       .move_pos             (events.move.pos),
       .chain_start_allow    (chain_start_allow),
-      .chain_block          (chain_block),
+      .chain_block          (location_block),
       .delete_request       (delete_request),
       .delete_index         (delete_request_value[GEN_W+:HANDLE_INDEX_W]),
       .resolve_index        (delete_resolve_value[GEN_W+:HANDLE_INDEX_W]),
@@ -300,6 +311,22 @@ module szp_lookup_coid
     pend_delete[2] <= pend_delete[1];
   end
 
+  // Budget the removals that can still park. Every parked removal, every planned RAM insert
+  // and the announced chain move can each add at most one, so a new RAM insert is planned only
+  // while the sum is below the queue depth, and a chain step only while it leaves one for it.
+  always_comb begin
+    write_load = LOAD_W'(events.move.valid);
+    for (int unsigned index = 0; index < PARK_DEPTH; index++) begin
+      write_load = write_load + LOAD_W'(parked[index]);
+    end
+    for (int unsigned stage = PLAN + 1; stage <= LAST; stage++) begin
+      write_load = write_load + LOAD_W'(stage_plan[stage].valid && !stage_plan[stage].stash);
+    end
+    place_room  = 32'(write_load) < PARK_DEPTH;
+    move_room   = 32'(write_load) + 1 < PARK_DEPTH;
+    chain_block = location_block || !move_room;
+  end
+
   // Plan the insert at S+9
   track_t plan_track;
   logic [SLOTS-1:0] plan_free;
@@ -350,13 +377,13 @@ module szp_lookup_coid
     plan_target = '0;
     plan_slot   = plan_start;
     if (plan_inplace) begin
-      plan_target.valid = 1'b1;
+      plan_target.valid = plan_track.loc.kind == LOC_STASH || place_room;
       plan_target.stash = plan_track.loc.kind == LOC_STASH;
       plan_target.way   = plan_track.loc.way;
       plan_target.pos   = plan_track.loc.pos;
       plan_target.row   = plan_track.rows[plan_track.loc.way];
       plan_target.sidx  = plan_track.loc.sidx;
-    end else if (|plan_free) begin
+    end else if (place_room && (|plan_free)) begin
       // Take the bucket with more free positions, so few keys reach the stash. A tie and the
       // first position tried follow a rotating start that spreads writes over the slot RAMs.
       plan_target.valid = 1'b1;
@@ -383,8 +410,9 @@ module szp_lookup_coid
     // Verdict per accept combination
     for (int unsigned combination = 0; combination < 4; combination++) begin
       logic fits;
-      fits = plan_inplace || (|plan_free) || (|plan_stash)
+      fits = (place_room && (|plan_free)) || (|plan_stash)
           || (combination[0] == 1'b0 && stage_plan[PLAN+1].valid && stage_plan[PLAN+1].stash);
+      if (plan_inplace) fits = plan_track.loc.kind == LOC_STASH || place_room;
       verdict[combination] = (plan_need && !fits) ? REASON_CAPACITY_COID : REASON_NONE;
     end
   end

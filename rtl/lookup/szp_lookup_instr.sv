@@ -82,6 +82,7 @@ module szp_lookup_instr
   logic [STASH_DEPTH-1:0][VALUE_W-1:0] unused_stash_value;
   logic [STASH_DEPTH-1:0][KEY_W-1:0] unused_stash_keys;
   logic [VALUE_W-1:0] unused_move_value;
+  logic [3:0] unused_parked;
   logic unused_chain_read;
   logic [SIDX_W-1:0] unused_chain_read_sidx;
   logic [2:1] stage_order;
@@ -126,7 +127,8 @@ module szp_lookup_instr
       .chain_idle       (chain_idle),
       .chain_read       (unused_chain_read),
       .chain_read_sidx  (unused_chain_read_sidx),
-      .move_value       (unused_move_value)
+      .move_value       (unused_move_value),
+      .parked           (unused_parked)
   );
 
   // Return order lookups at S+3

@@ -8,6 +8,7 @@ module szp_lookup_coid_chk
     parameter int unsigned ROWS = 16384,
     parameter int unsigned CAM_DEPTH = 4,
     parameter int unsigned DEADLINE = 128,
+    parameter int unsigned LOAD_W = 4,
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1,
     localparam int unsigned ENTRY_W = 1 + KEY_W + VALUE_W
 ) (
@@ -46,7 +47,12 @@ module szp_lookup_coid_chk
     input logic [CAM_DEPTH-1:0] cam_valid,
     input logic [CAM_DEPTH-1:0] cam_way,
     input logic [CAM_DEPTH-1:0][1:0] cam_pos,
-    input logic [CAM_DEPTH-1:0][ROW_W-1:0] cam_row
+    input logic [CAM_DEPTH-1:0][ROW_W-1:0] cam_row,
+
+    // Removal budget and parking
+    input logic [LOAD_W-1:0] write_load,
+    input logic cam_add,
+    input logic cam_free_found
 );
 
   typedef struct packed {
@@ -184,6 +190,12 @@ module szp_lookup_coid_chk
   else $error("szp_lookup_coid: retry queue overflow");
   assert property (@(posedge clk) disable iff (rst) !(location_remove && retry_remove));
 
+  // The removals that can still park never exceed the queue, so a parked removal always has room
+  assert property (@(posedge clk) disable iff (rst) 32'(write_load) <= CAM_DEPTH)
+  else $error("szp_lookup_coid: removal budget of %0d exceeds the queue", write_load);
+  assert property (@(posedge clk) disable iff (rst) cam_add |-> cam_free_found)
+  else $error("szp_lookup_coid: parked removal queue overflow");
+
   // A delete removes only the entry of its own key, handle and generation
   assert property (@(posedge clk) disable iff (rst || !swept || init_valid)
       remove_event.valid || stash_remove_event.valid
@@ -205,7 +217,9 @@ endmodule
 bind szp_lookup_coid szp_lookup_coid_chk #(
     .KEY_W(KEY_W),
     .VALUE_W(VALUE_W),
-    .ROWS(ROWS)
+    .ROWS(ROWS),
+    .CAM_DEPTH(PARK_DEPTH),
+    .LOAD_W(LOAD_W)
 ) u_lookup_coid_chk (
     .clk               (clk),
     .rst               (rst),
@@ -238,5 +252,8 @@ bind szp_lookup_coid szp_lookup_coid_chk #(
     .cam_valid         (u_core.cam_valid),
     .cam_way           (u_core.cam_way),
     .cam_pos           (u_core.cam_pos),
-    .cam_row           (u_core.cam_row)
+    .cam_row           (u_core.cam_row),
+    .write_load        (write_load),
+    .cam_add           (u_core.u_writes.cam_add),
+    .cam_free_found    (u_core.u_writes.cam_free_found)
 );
