@@ -349,7 +349,10 @@ own from a register to a register, the hash of one way takes 937 ps at the slow
 corner before placement (Yosys with the single-pass ABC mapping and OpenSTA,
 without wire load). That leaves about 1.6 ns for the key and row multiplexers,
 the fanout to the macro address pins and their 50 ps setup, so the hash stays
-at S. The path through the whole unit has not been timed.
+at S. Through the whole unit, with a quarter of the period taken before the
+slot's ports, the path from the slot's valid bits through the hash to the
+read-bank select of the slot RAMs has +196.9 ps after buffering (see Timing of
+the verdict paths).
 
 A set of keys chosen against the hash can still fill both buckets of a key and
 the stash, and an order that needs a new entry is then refused for capacity
@@ -444,7 +447,7 @@ overflow.
 
 A removal is one write of the slot RAM that holds the entry. When an insert or
 a chain move writes the same RAM in that cycle, the removal is parked in a
-queue of four entries, and lookups treat its slot as empty until it is
+queue of eight entries, and lookups treat its slot as empty until it is
 written. Every RAM that has no other write in a cycle clears one parked
 removal. A counter that advances with every new placement breaks ties between
 the two buckets of a new COID and sets the first position tried inside the
@@ -453,8 +456,30 @@ the eight slot RAMs. If every insert took the first free position, a lightly
 loaded table would hold almost every COID in way 0, position 0, and that RAM
 would need about eight writes in six cycles at the full rate of four sessions.
 
-The queue depth has been measured, not proven. The checker flags a fifth
-parked removal as an overflow.
+The counter spreads ordinary keys, but keys chosen against the hash can still
+send every insert and every delete to one slot RAM. Inserts and deletes both
+happen at fixed stages, so that RAM can be asked for four inserts and four
+removals in six cycles, and no queue depth would be enough. The queue is
+therefore protected by a budget on the writes that can park a removal. Only
+one removal reaches the RAMs per cycle, and it parks only when an insert or a
+chain move writes its RAM in that cycle, so each such write parks at most one
+removal. The budget counts the parked removals, the RAM inserts planned at
+S+10, S+11 and S+12, and the chain move announced for this cycle:
+
+* A new COID is placed in a slot RAM at S+9 only while the budget is below
+  eight. Otherwise it goes to a free stash entry.
+* A new order whose COID still has a stale entry in a slot RAM overwrites it
+  only while the budget is below eight. Otherwise the order is refused with
+  ``CAPACITY_COID``, as is a new COID that the budget holds off the RAMs when
+  the stash is full.
+* The chain decides a step only while the budget is below seven, which leaves
+  room for the insert planned in the same cycle.
+
+The budget therefore never exceeds the queue depth, a removal that has to park
+always finds a free entry, and no removal is dropped or delayed by the rule.
+The budget depends only on registers, so it adds one gate to the capacity
+verdict. Ordinary traffic never reaches it. The checker flags a budget above
+eight and a removal that finds the queue full.
 
 .. list-table::
    :header-rows: 1
@@ -471,6 +496,14 @@ parked removal as an overflow.
      - large, unit
      - four sessions at full rate for 14,400 cycles, 9,602 deletes
      - at most one parked removal
+   * - ``lookup_collide_small``
+     - small, unit
+     - keys found from the row hashes so that every insert and every delete
+       meets way 0, position 0, 4,000 slots in bursts of eight at the full
+       rate of four sessions
+     - 3,988 removals parked, at most four at once, budget at most six, no
+       ``CAPACITY_COID`` verdict (a known issue, because the test expects more
+       than four)
 
 Cancels, gate cancels with their zero COID included, look up their COID and
 pair but change no table.
@@ -772,6 +805,15 @@ mapping. Within ``szp_lookup`` the verdict also passes the merge with the COID
 table's verdict. In a run of the whole ``szp_lookup`` unit before these
 changes, the COID table's path to that port had -344 ps after buffering. The
 whole block has not been synthesized with these changes.
+
+The whole ``szp_lookup`` unit, timed the same way before the removal budget,
+has -4,976.2 ps as mapped (6,109 failing endpoints), on unbuffered nets from the
+slot's valid bits through the row hash to the read-bank select of the slot
+RAMs, and -255.6 ps after buffering (32 failing endpoints). After buffering,
+the failing paths start at the read data of the COID location table, pass the
+delete's match and the removal, and end at ``lookup.ord_reason`` or, at -14.7
+ps, at the staged write address of a slot RAM. The unit has not been timed
+with the removal budget.
 
 Audit and counters
 ------------------

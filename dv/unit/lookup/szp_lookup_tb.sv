@@ -238,6 +238,9 @@ module szp_lookup_tb
   int unsigned moves[3];
   int unsigned stash_peak[3];
   int unsigned parked_peak;
+  int unsigned load_peak;
+  int unsigned cover_parks;
+  int unsigned cover_budget_denials;
   int unsigned deletes_sent;
   int unsigned lookups_checked;
   int unsigned commands_done;
@@ -570,7 +573,7 @@ module szp_lookup_tb
     s.slot_valid = !init_busy;
 
     // Give each session one slot in every six, leaving two free
-    if (scenario == "load" || scenario == "full_rate") begin
+    if (scenario == "load" || scenario == "full_rate" || scenario == "collide") begin
       session = (cycle % 6) % SESSIONS;
       s.slot_valid = !init_busy && cycle % 6 < SESSIONS;
     end
@@ -1052,6 +1055,9 @@ module szp_lookup_tb
       parked_peak = $countones(dut.u_coid.u_core.cam_valid);
     end
     deletes_sent += hash_update.coid_delete_valid;
+    cover_parks += dut.u_coid.u_core.u_writes.cam_add;
+    cover_budget_denials += dut.u_coid.plan_need && !dut.u_coid.place_room;
+    if (dut.u_coid.write_load > load_peak) load_peak = dut.u_coid.write_load;
 
     // Lookups that meet their key in each phase of a chain step
     s = ring[cycle%RING];
@@ -1731,6 +1737,151 @@ module szp_lookup_tb
     end
   endtask
 
+  // Client order IDs that all land on way 0, position 0. Eight keys fill one bucket pair, so
+  // every later key that shares its way-1 bucket goes to way 0. Sixteen way-0 buckets then get
+  // four keys each, the first at position 0 because the start position is a multiple of four,
+  // and the first is deleted again. From then on every insert and every delete meets one RAM.
+  localparam int unsigned COLLIDE_BUCKETS = 16;
+  localparam int unsigned COLLIDE_KEYS = 8;
+
+  bit [63:0] collide_coids[COLLIDE_BUCKETS+1][COLLIDE_KEYS];
+  int unsigned collide_rows[COLLIDE_BUCKETS+1];
+  int unsigned collide_way1_row;
+
+  // Scan client order IDs once per session and keep the keys of each wanted bucket pair
+  task automatic find_collide_keys();
+    collide_way1_row = 5 % HANDLE_ROWS;
+    for (int unsigned bucket = 0; bucket <= COLLIDE_BUCKETS; bucket++) begin
+      collide_rows[bucket] = (11 + 7 * bucket) % HANDLE_ROWS;
+    end
+    for (int unsigned session = 0; session < SESSIONS; session++) begin
+      int unsigned found[COLLIDE_BUCKETS+1];
+      int unsigned missing;
+      bit [63:0] coid;
+      found = '{default: 0};
+      missing = 0;
+      for (int unsigned bucket = 0; bucket <= COLLIDE_BUCKETS; bucket++) begin
+        if (bucket % SESSIONS == session || (bucket == COLLIDE_BUCKETS && session == 0)) missing++;
+      end
+      coid = 64'h00C0_0000_0000;
+      while (missing > 0) begin
+        bit [95:0] key;
+        int unsigned row0;
+        key  = {30'd0, coid_key(2'(session), coid)};
+        row0 = spec_row(key, 0, HANDLE_ROWS);
+        for (int unsigned bucket = 0; bucket <= COLLIDE_BUCKETS; bucket++) begin
+          if ((bucket % SESSIONS == session || (bucket == COLLIDE_BUCKETS && session == 0))
+              && row0 == collide_rows[bucket] && found[bucket] < COLLIDE_KEYS
+              && spec_row(key, 1, HANDLE_ROWS) == collide_way1_row) begin
+            collide_coids[bucket][found[bucket]] = coid;
+            found[bucket]++;
+            if (found[bucket] == COLLIDE_KEYS) missing--;
+          end
+        end
+        coid++;
+      end
+    end
+  endtask
+
+  task automatic run_collide();
+    coid_key_t occupant[COLLIDE_BUCKETS];
+    bit occupied[COLLIDE_BUCKETS];
+    int unsigned slots;
+    int unsigned burst;
+    int unsigned pause;
+    int unsigned collide_slots;
+    int unsigned parks_before;
+    random_traffic = 0;
+    if (!$value$plusargs("slots=%d", slots)) slots = 4000;
+    if (!$value$plusargs("burst=%d", burst)) burst = 8;
+    if (!$value$plusargs("pause=%d", pause)) pause = 30;
+    if (HANDLE_ROWS < 2 * COLLIDE_BUCKETS + 12) error("collide: the table has too few rows");
+    find_collide_keys();
+    $display("collide: keys found by cycle %0d, way-1 row %0d", cycle, collide_way1_row);
+
+    // Fill the shared way-1 bucket and its partner
+    for (int unsigned index = 0; index < 8; index++) begin
+      plan_order(2'd0, TYPE_NEW, collide_coids[COLLIDE_BUCKETS][index], 48'h0001_0000_0100, 1);
+      run_plans();
+    end
+
+    // Fill each way-0 bucket, then free its position 0
+    for (int unsigned bucket = 0; bucket < COLLIDE_BUCKETS; bucket++) begin
+      for (int unsigned index = 0; index < 4; index++) begin
+        plan_order(2'(bucket % SESSIONS), TYPE_NEW, collide_coids[bucket][index],
+                   48'h0001_0000_0100, 1);
+        run_plans();
+      end
+    end
+    for (int unsigned bucket = 0; bucket < COLLIDE_BUCKETS; bucket++) begin
+      coid_key_t key;
+      key = coid_key(2'(bucket % SESSIONS), collide_coids[bucket][0]);
+      plan_end(2'(bucket % SESSIONS), coid_model[key].handle);
+      run_plans();
+      occupied[bucket] = 0;
+    end
+    if (coid_model.size() != 8 + 3 * COLLIDE_BUCKETS) error("collide: the fill did not land");
+    $display("collide: %0d keys placed by cycle %0d, %0d parked removals so far", coid_model.size(),
+             cycle, cover_parks);
+
+    // Every slot inserts into one bucket's position 0 and deletes the key inserted twelve slots
+    // before, which is decided by then, in bursts at the full rate of four sessions
+    parks_before = cover_parks;
+    collide_slots = 0;
+    for (int unsigned slot_index = 0; slot_index < slots; slot_index++) begin
+      int unsigned bucket;
+      int unsigned ahead;
+      plan_t plan;
+      bucket = slot_index % COLLIDE_BUCKETS;
+      ahead = (slot_index + COLLIDE_BUCKETS / 4) % COLLIDE_BUCKETS;
+      plan = empty_plan(2'(bucket % SESSIONS));
+      plan.ord_valid = 1;
+      plan.ord_type = TYPE_NEW;
+      plan.coid = collide_coids[bucket][4+(slot_index/COLLIDE_BUCKETS)%(COLLIDE_KEYS-4)];
+      plan.pair = 48'h0001_0000_0100;
+      plan.accept_mode = 1;
+      if (occupied[ahead] && coid_model.exists(occupant[ahead])) begin
+        handle_gen_t ending;
+        ending = coid_model[occupant[ahead]];
+        plan.exe_valid = 1;
+        plan.exe_pair = 48'h7777_0000_0003;
+        plan.silent_end = 1;
+        plan.silent_handle = ending.handle;
+        plan.delete_valid = 1;
+        plan.delete_handle = ending.handle;
+        plan.delete_generation = ending.generation;
+        plan.delete_key = occupant[ahead];
+        occupied[ahead] = 0;
+        collide_slots++;
+      end
+      occupant[bucket] = coid_key(2'(bucket % SESSIONS), plan.coid);
+      occupied[bucket] = 1;
+      plan_queue.push_back(plan);
+      while (plan_queue.size() > 0) step();
+      if (slot_index % burst == burst - 1) repeat (pause) step();
+      if (slot_index % 1000 == 999) begin
+        $display("collide: %0d slots by cycle %0d, %0d parked removals, queue peak %0d",
+                 slot_index + 1, cycle, cover_parks - parks_before, parked_peak);
+      end
+    end
+    run_plans();
+    drain(40);
+
+    // Every key must still be found or be gone as the model says
+    foreach (collide_coids[bucket, index]) begin
+      plan_order(2'(bucket == COLLIDE_BUCKETS ? 0 : bucket % SESSIONS), TYPE_CANCEL,
+                 collide_coids[bucket][index], 48'h0001_0000_0100, 2);
+    end
+    run_plans();
+    $display("collide: %0d slots with an insert and a delete, %0d parked removals, queue peak %0d",
+             collide_slots, cover_parks - parks_before, parked_peak);
+    $display("collide: removal budget peak %0d, %0d plans held off a RAM, stash peak %0d",
+             load_peak, cover_budget_denials, stash_peak[1]);
+    if (collide_slots < slots / 2) error("collide: too few slots met a delete");
+    if (parked_peak < 5) error("collide: the removal queue did not fill past four");
+    if (seen_capacity_coid != 0) error("collide: client order ID capacity verdicts seen");
+  endtask
+
   task automatic run_delete();
     string part;
     random_traffic = 0;
@@ -1853,6 +2004,7 @@ module szp_lookup_tb
       "delete": run_delete();
       "full": run_full();
       "full_rate": run_full_rate();
+      "collide": run_collide();
       default: error({"unknown scenario ", scenario});
     endcase
 
