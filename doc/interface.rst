@@ -1141,12 +1141,40 @@ state. Every other field is zero.
    * - ``flags``
      - 0x01
 
+Gate cancels after a refused cancel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An order that has a cancel pending when its gate cancel reaches L receives
+none, and if the venue then refuses that cancel, the order would stay open
+under the kill. The gate therefore sends one further gate cancel for the order
+when all of the following hold for an ``EXEC_CANCEL_REJECTED`` or
+``EXEC_REPLACE_REJECTED`` report that reaches L:
+
+* the report takes effect, that is, it is not flagged,
+* the order is live after the report and has no cancel pending,
+* a kill that covers the order (global, the order's session or the order's
+  account) governs the report under the boundary rule, that is, the report
+  completes at T >= Tk+8 of that kill and before the boundary of a release of
+  that target.
+
+This gate cancel has the form given above and travels like a sweep's. It takes
+a slot of the order's session in which no order record is present, is checked
+at L by handle and generation, is dropped there without output when the order
+is no longer live, has a new generation or has a cancel pending, and is
+audited when it is accepted. It does not belong to any kill's sweep, so it is
+not counted among a kill's gate cancels for the bound in `Order and timing`_.
+From the cycle after the report's L until it presents its first beat on
+``m_ord`` or is dropped at L, it is a waiting gate cancel of its session for
+bit 8+\ *s* of ``KILL_STATUS`` and for the hold of ``s_ord``.
+
 Order and timing
 ~~~~~~~~~~~~~~~~
 
 The gate cancels of one session leave in the order of the sweeps that found
-them and, within one sweep, in ascending handle order. Gate cancels of
-different sessions are independent. A gate cancel's first beat comes at least
+them and, within one sweep, in ascending handle order. A gate cancel after a
+refused cancel leaves ahead of every sweep gate cancel of its session that has
+not yet taken a slot, and those of one session leave in the order of their
+reports. Gate cancels of different sessions are independent. A gate cancel's first beat comes at least
 ``SESSION_CANCEL_GAP`` cycles after the first beat of the previous gate cancel
 of its session. It never interrupts another record on ``m_ord``, and it starts
 only when no decision of the session is due within its six beats. A gate cancel
@@ -1157,6 +1185,12 @@ session (counting from 1) comes no later than Tk + 320 + *n* times the
 session's ``SESSION_CANCEL_GAP``, as long as no other kill is in progress. At
 the fastest gap of 6, the gate cancels of one session can leave back to back,
 one record every 6 cycles.
+
+With ``m_ord[s]`` and ``m_aud`` ready, the first beat of a gate cancel after a
+refused cancel comes no later than T + 64 + (*j* + 5) times the session's
+``SESSION_CANCEL_GAP``, where T is the cycle in which the refusing report
+completes and *j* is the number of gate cancels after refused cancels of the
+session that wait ahead of it.
 
 A kill is in progress from its Tk until its sweep has ended and each order
 that its sweep found has had its gate cancel start on ``m_ord`` or be dropped
@@ -1183,6 +1217,20 @@ One session's gate cancels therefore take at least ``SESSION_CANCEL_GAP``
 times their number, and 1,000 gate cancels on one session need at least 6,000
 cycles of ``m_ord`` by themselves.
 
+The sweep of a kill reads the last block for session *s* no later than
+
+  Tk + 89 + (``NUM_SESSIONS`` + 1) (*B* + 1) + 4 *N* + (2 ``NUM_SESSIONS`` + 3) *n*\ :sub:`s` + max(0, *n*\ :sub:`s` - 12) *G*\ :sub:`s`
+
+as long as no other kill is in progress and ``m_ord[s]`` and ``m_aud`` are
+ready. *B* is the build's number of blocks of 512 handles (128 in the large
+build, 16 in the small build), *n*\ :sub:`t` is the number of orders of
+session *t* that are live at the kill's boundary and targeted by it, *N* is
+the sum of *n*\ :sub:`t` over every session and *G*\ :sub:`s` is the
+session's ``SESSION_CANCEL_GAP``. The last term is the time that the session's
+own gate cancels need to leave once its match buffer and its four gate cancels
+in flight are full. Together with the bound on the *n*-th gate cancel, this
+bounds the cycle in which bit 8+\ *s* clears.
+
 Status and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1190,17 +1238,26 @@ Status and the interrupt
 read every handle and buffered every match. You can write a new kill while
 busy is set. Its kill and boundary take effect at once, and its sweep waits
 for the running sweep to end. A cancel on disconnect is handled the same way.
-Kills whose sweeps are waiting are swept together, starting when the running
-sweep ends or 23 cycles after the latest of their Tk, whichever is later.
+
+A kill waits for its sweep from its Tk+1 up to and including the cycle in
+which its sweep starts. One sweep runs at a time. The next one starts in the
+first cycle in which no sweep runs and that is at least 23 cycles after the Tk
+of every kill written so far. It takes every waiting global and session kill
+and the oldest waiting account kill, so the account kills that wait are swept
+one after another in the order in which they were written. An account kill
+therefore starts its sweep no later than the cycle after the sweeps of the
+account kills written before it have ended, or at Tk+23 of the latest kill,
+whichever is later, and the bound on the last block above applies to each of
+these sweeps with Tk replaced by its start less 23. ``KILL_STATUS`` bits 19:16
+read the number of account kills waiting, from 0 to 8.
 
 Two kinds of write are answered SLVERR and change nothing:
 
 * while busy is set, a release, that is, a write that clears a set bit of
   ``KILL_GLOBAL`` or ``KILL_SESSION``, or a ``KILL_CMD`` write of 2, because a
   release must never let a new order of its target into a sweep,
-* a ``KILL_CMD`` write of 1 from Tk+1 of an earlier account kill up to and
-  including the cycle in which that kill's sweep starts (Tk+23 at the
-  earliest), because only one account kill can wait for a sweep.
+* a ``KILL_CMD`` write of 1 in a cycle in which 8 account kills wait, because
+  at most 8 account kills can wait for their sweeps.
 
 A cancel on disconnect is never refused.
 
@@ -1269,6 +1326,7 @@ in these cases, in which ``tready`` drops:
 * on a ``tlast`` beat fewer than 6 cycles after the stream's previous completion, and after a short record (see `Record framing`_),
 * on ``s_ord`` only, when the egress buffer of a stalled ``m_ord`` or ``m_rsp`` of the session already holds 3 or more decisions (each buffer holds 5 decisions, and at most 3 can still be in flight when ``tready`` drops),
 * on ``s_ord`` only, while its session has gate cancels waiting (see `Kill switch and mass cancel`_),
+* on ``s_exe`` only, while its session has 4 or more gate cancels after refused cancels waiting for a slot (see `Gate cancels after a refused cancel`_),
 * while the audit FIFO holds 80 or more records, which happens only while ``m_aud_tready`` is low (see `Audit stream`_).
 
 ``s_ref`` is backpressured while its table write waits for a free cycle.
@@ -1422,7 +1480,7 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``KILL_STATUS``
      - RO
      - 0
-     - 0 busy (sweep pending or running), 1 done, 8+\ *s* session *s* has gate cancels waiting
+     - 0 busy (sweep pending or running), 1 done, 8+\ *s* session *s* has gate cancels waiting, 19:16 account kills waiting for their sweeps (0 to 8)
    * - 0x400 + 0x10 *s*
      - ``SESSION_CONTROL``
      - RW
