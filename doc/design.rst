@@ -865,14 +865,29 @@ cases:
      - The shared register holds another row and the buffer is not full
      - Only when no first-priority request is present
 
-Among first-priority requests the lowest row is read, and every session that
-wants that row for its next visit shares the read. A session that has fallen
-a few rows behind therefore catches up and then shares the reads of the
-others. When the rows wanted lie eight or more apart, every other cycle reads
-the highest row instead, so a session that resumes far behind after a long
-backlog halves the others' pace but never stops them. A session asks for its
+Among first-priority requests the lowest row is read in every other cycle,
+and every session that wants that row for its next visit shares the read. A
+session that has fallen a few rows behind therefore catches up and then shares
+the reads of the others. In the other cycles the sessions take turns: the row
+of the next session in turn that has a first-priority request is read. With
+four sessions at four different rows, lowest first alone would leave the
+sessions between the lowest and the highest without a read until the lowest
+caught up, and their buffers would run dry. A session asks for its
 next row while the previous one is still on its way, and if that row arrives
 while the session still holds matches, the session drops it and asks again.
+
+The bound on the cycle of a session's last block follows from counting reads
+rather than from the arbitration. A session that asks for a row always gets a
+read in that cycle, of its own row or of another session's, and every read
+serves at least one session. A session reads at most one block per visit, one
+more for each row whose next visit it had to drop, and two for each of its
+matches (the read again that fetches the match, and one that finds the row no
+longer live). Its own cycles without a read are the cycle after each read of
+its held row, one per match moved into its buffer and the cycles its buffer
+stays full. The sum of these gives the terms in *B*, *N* and *n*\ :sub:`s`, and
+the full buffer gives the pacing term. ``szp_kill_sweep_chk`` checks the sum at
+the end of each session's sweep, with the cycles the session actually spent on
+a full buffer in place of the pacing term.
 
 A held row is read again because other sessions replace the shared register.
 The new read is matched again, and held bits that it no longer shows live are
@@ -881,13 +896,30 @@ order outside the target. No order of the target can be accepted while its
 sweep runs, so a bit that is still set names the order that was found.
 
 Kills seen while a sweep is waiting or running are collected for the next
-sweep. Global and session targets merge, while one register holds a single
-account target. The kill unit reports that register as taken
-(``account_waiting``), and the configuration unit then refuses a further
-account kill. Releases are refused while the unit is busy. A match buffer
-keeps the matches of the earlier sweep ahead of those of the later one, so an
-order found by both reaches L first with the earlier gate cancel, and the
-later one is dropped there for cancel pending.
+sweep. Global and session targets merge, and account targets wait in an
+eight-entry queue. A sweep takes the merged targets and the account at the
+head of the queue, so a burst of account kills is swept one account at a time,
+because matching several accounts in one read would need a comparator per
+account for each of the 512 handles. The unit reports the queue's count
+(``accounts_waiting``, the command seen in the current cycle included) for
+``KILL_STATUS`` and a full queue (``account_waiting``), on which the
+configuration unit refuses a further account kill. Releases are refused while
+the unit is busy. A match buffer keeps the matches of the earlier sweep ahead
+of those of the later one, so an order found by both reaches L first with the
+earlier gate cancel, and the later one is dropped there for cancel pending.
+
+A refusing report of a live order can call for a further gate cancel. The
+execution lane raises ``recancel`` one cycle after L when an
+``EXEC_CANCEL_REJECTED`` or ``EXEC_REPLACE_REJECTED`` takes effect and leaves
+its order live with no cancel pending, and carries the order's session,
+account, handle and generation and the report's launch stamp. The kill
+verdict judges every refusing report at S against the kill state of T-7 as it
+does a new order, reading a second copy of the account table, and carries the
+result to L+1. A report that a kill governs is pushed into its session's
+eight-entry queue of refused cancels. The queue's head is offered to the slot
+issue ahead of the match buffer and shares its credits. While a queue holds
+four or more, the session's ``s_exe`` is held, because up to three reports of
+the session can still be on their way to L+1 when ``tready`` drops.
 
 The slot issue places the head of a session's match buffer in that session's
 slot when no client order uses it, ahead of any readback. Client records have
@@ -904,8 +936,9 @@ slot of that record in the launch queue. Gate cancels can therefore follow
 each other every 6 cycles.
 
 A session is reported as waiting, which sets its ``KILL_STATUS`` bit and holds
-its ``s_ord``, while its match buffer holds an entry, while one of its gate
-cancels holds a credit, and from its first match until its own sweep ends. The
+its ``s_ord``, while its match buffer or its queue of refused cancels holds an
+entry, while one of its gate cancels holds a credit, and from its first match
+until its own sweep ends. The
 last condition is needed when the session waits for reads between two of its
 rows. Its buffer can then run empty, and if the hold lapsed there,
 back-to-back client orders would leave no window on ``m_ord`` for the gate

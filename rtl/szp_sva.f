@@ -25,3 +25,4 @@ rtl/sva/szp_lookup_ai_chk.sv
 rtl/sva/szp_lookup_chk.sv
 rtl/sva/szp_kill_chk.sv
 rtl/sva/szp_kill_sweep_chk.sv
+rtl/sva/szp_gate_hold_chk.sv

@@ -120,6 +120,9 @@
 #define SZP_KILL_STATUS_BUSY    (1u << 0)
 #define SZP_KILL_STATUS_DONE    (1u << 1)
 #define SZP_KILL_STATUS_WAITING(s) (1u << (8 + (s)))
+#define SZP_KILL_STATUS_ACCOUNTS_SHIFT 16u
+#define SZP_KILL_STATUS_ACCOUNTS_MASK  (0xFu << 16)
+#define SZP_KILL_ACCOUNTS_MAX   8u
 #define SZP_KILL_SWEEP_START    23u
 
 /* Session registers */

@@ -46,6 +46,7 @@ module szp_config
     input logic kill_done_event,
     input logic [NUM_SESSIONS-1:0] kill_waiting,
     input logic kill_account_waiting,
+    input logic [3:0] kill_accounts_waiting,
 
     input  logic units_busy,
     output logic busy,
@@ -147,6 +148,7 @@ module szp_config
       .kill_done_event(kill_done_event),
       .kill_waiting(kill_waiting),
       .kill_account_waiting(kill_account_waiting),
+      .kill_accounts_waiting(kill_accounts_waiting),
       .irq(irq)
   );
 

@@ -53,6 +53,7 @@ module szp_config_regs
     input logic kill_done_event,
     input logic [NUM_SESSIONS-1:0] kill_waiting,
     input logic kill_account_waiting,
+    input logic [3:0] kill_accounts_waiting,
 
     output logic irq
 );
@@ -436,7 +437,11 @@ module szp_config_regs
       word_of(REG_KILL_SESSION): read_value = 32'(kill_session);
       word_of(REG_KILL_ACCOUNT): read_value = 32'(kill_account);
       word_of(REG_KILL_CMD): read_value = '0;
-      word_of(REG_KILL_STATUS): read_value = {16'd0, 8'(kill_waiting), 6'd0, kill_done, kill_busy};
+      word_of(
+          REG_KILL_STATUS
+      ): begin
+        read_value = {12'd0, kill_accounts_waiting, 8'(kill_waiting), 6'd0, kill_done, kill_busy};
+      end
       word_of(REG_READ_TABLE): read_value = 32'(read_table);
       word_of(REG_READ_INDEX): read_value = read_index;
       word_of(REG_READ_KEY): read_value = read_key;

@@ -6,13 +6,16 @@ module szp_kill
     parameter  int unsigned NUM_SESSIONS = 4,
     parameter  int unsigned NUM_ACCOUNTS = 4096,
     parameter  int unsigned NUM_HANDLES  = 65536,
-    localparam int unsigned ACCOUNT_W    = (NUM_ACCOUNTS > 1) ? $clog2(NUM_ACCOUNTS) : 1
+    localparam int unsigned ACCOUNT_W    = (NUM_ACCOUNTS > 1) ? $clog2(NUM_ACCOUNTS) : 1,
+    localparam int unsigned ACCOUNT_QUEUE = 8,
+    localparam int unsigned ACCOUNT_COUNT_W = $clog2(ACCOUNT_QUEUE + 1)
 ) (
     input  logic                                          clk,
     input  logic                                          rst,
            szp_slot_if.unit                               slot,
            szp_ledger_if.unit                             ledger,
            szp_order_ctx_if.user                          order_ctx,
+           szp_recancel_if.kill                           recancel,
     input  logic                                          free_valid,
     input  logic                       [    HANDLE_W-1:0] free_handle,
     input  logic                       [NUM_SESSIONS-1:0] link_up,
@@ -28,7 +31,10 @@ module szp_kill
     output logic                                          done,
     output logic                                          done_event,
     output logic                       [NUM_SESSIONS-1:0] waiting,
+    output logic                       [NUM_SESSIONS-1:0] order_hold,
+    output logic                       [NUM_SESSIONS-1:0] report_hold,
     output logic                                          account_waiting,
+    output logic                       [ACCOUNT_COUNT_W-1:0] accounts_waiting,
            szp_verdict_if.checker_port                    verdict,
            szp_gate_cancel_if.kill                        gate_cancel,
     input  logic                                          cancel_hold,
@@ -43,6 +49,16 @@ module szp_kill
   localparam int unsigned ROWS = NUM_HANDLES / (BANKS * ROW_HANDLES);
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned ENTRY_W = 1 + SESSION_W + ACCOUNT_W + GEN_W;
+  localparam int unsigned RESEND_DEPTH = 8;
+  localparam int unsigned RESEND_COUNT_W = $clog2(RESEND_DEPTH + 1);
+  localparam int unsigned RESEND_HOLD_LEVEL = 4;
+  localparam int unsigned MATCH_W = HANDLE_W + GEN_W + ACCOUNT_W;
+
+  typedef struct packed {
+    logic [HANDLE_W-1:0] handle;
+    logic [GEN_W-1:0] generation;
+    logic [ACCOUNT_W-1:0] account;
+  } match_t;
 
   logic                                             verdict_init_busy;
   logic                                             summary_init_busy;
@@ -64,6 +80,10 @@ module szp_kill
   logic [NUM_SESSIONS-1:0]                          pending_sessions;
   logic                                             pending_account_valid;
   logic [   ACCOUNT_W-1:0]                          pending_account;
+  logic                                             account_queue_full;
+  logic                                             account_queue_empty;
+  logic [ACCOUNT_COUNT_W-1:0]                       account_queue_count;
+  logic                                             unused_account_almost_full;
   logic                                             pending_any;
   logic [    SETTLE_W-1:0]                          settle;
   logic                                             sweep_start;
@@ -81,6 +101,16 @@ module szp_kill
   logic [NUM_SESSIONS-1:0][          ACCOUNT_W-1:0] match_account;
   logic [NUM_SESSIONS-1:0][           CREDIT_W-1:0] in_flight;
   logic [NUM_SESSIONS-1:0]                          found;
+  logic [NUM_SESSIONS-1:0]                          match_pop;
+  logic                                             report_killed;
+
+  // Gate cancels after refused cancels, one queue per session
+  logic [NUM_SESSIONS-1:0]                          resend_valid;
+  logic [NUM_SESSIONS-1:0]                          resend_push;
+  logic [NUM_SESSIONS-1:0]                          resend_pop;
+  match_t                                           resend_entry;
+  match_t [NUM_SESSIONS-1:0]                        resend_head;
+  logic [NUM_SESSIONS-1:0][RESEND_COUNT_W-1:0]      resend_count;
 
   assign init_busy = verdict_init_busy || summary_init_busy;
 
@@ -98,6 +128,7 @@ module szp_kill
       .account_kill  (account_kill),
       .account       (account),
       .verdict       (verdict),
+      .report_killed (report_killed),
       .init_busy     (verdict_init_busy)
   );
 
@@ -167,25 +198,42 @@ module szp_kill
   assign account_rise = account_command && account_kill;
   assign kill_event   = global_rise || (session_rise != '0) || account_rise;
 
-  // Collect targets until their sweep starts
+  // Collect targets until their sweep starts. Global and session targets merge into the next
+  // sweep, and account targets wait in a queue and are swept one at a time.
   assign pending_any  = pending_global || (pending_sessions != '0) || pending_account_valid;
   assign sweep_start  = pending_any && !sweep_running && settle == '0 && !kill_event;
+
+  szp_fifo #(
+      .DEPTH(ACCOUNT_QUEUE),
+      .WIDTH(ACCOUNT_W)
+  ) u_account_queue (
+      .clk              (clk),
+      .rst              (rst),
+      .push             (account_rise),
+      .push_data        (account),
+      .full             (account_queue_full),
+      .pop              (sweep_start && pending_account_valid),
+      .pop_data         (pending_account),
+      .empty            (account_queue_empty),
+      .count            (account_queue_count),
+      .almost_full_level(ACCOUNT_COUNT_W'(ACCOUNT_QUEUE)),
+      .almost_full      (unused_account_almost_full)
+  );
+
+  assign pending_account_valid = !account_queue_empty;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       pending_global <= 1'b0;
       pending_sessions <= '0;
-      pending_account_valid <= 1'b0;
       settle <= '0;
     end else begin
       if (sweep_start) begin
         pending_global <= 1'b0;
         pending_sessions <= '0;
-        pending_account_valid <= 1'b0;
       end else begin
         pending_global <= pending_global || global_rise;
         pending_sessions <= pending_sessions | session_rise;
-        pending_account_valid <= pending_account_valid || account_rise;
       end
 
       // The sweep waits until every order accepted before the boundary is in the summary
@@ -194,12 +242,6 @@ module szp_kill
       end else if (settle != '0) begin
         settle <= settle - 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (account_rise) begin
-      pending_account <= account;
     end
   end
 
@@ -220,7 +262,7 @@ module szp_kill
       .sweep_row           (sweep_row),
       .sweep_order         (sweep_order),
       .sweep_exec          (sweep_exec),
-      .match_pop           (gate_cancel.take),
+      .match_pop           (match_pop),
       .match_found         (found),
       .match_valid         (match_valid),
       .match_handle        (match_handle),
@@ -228,11 +270,49 @@ module szp_kill
       .match_account       (match_account)
   );
 
-  // Offer gate cancels while the session has credit
+  // Queue a gate cancel for a refused cancel of a live order under a kill in force
+  assign resend_entry.handle = recancel.handle;
+  assign resend_entry.generation = recancel.generation;
+  assign resend_entry.account = recancel.account[ACCOUNT_W-1:0];
+
+  // An order's account is below NUM_ACCOUNTS, so the high bits of the field are zero
+  logic [ACCOUNT_FIELD_W-1:ACCOUNT_W] unused_account_high;
+  assign unused_account_high = recancel.account[ACCOUNT_FIELD_W-1:ACCOUNT_W];
+
+  // Offer gate cancels while the session has credit, refused cancels first
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
     logic dropped;
+    logic resend_empty;
+    logic unused_resend_full;
+    logic unused_resend_almost_full;
 
     assign dropped = gate_cancel.drop_valid && gate_cancel.drop_session == SESSION_W'(s);
+
+    assign resend_push[s] = recancel.valid && report_killed && recancel.session == SESSION_W'(s);
+
+    szp_fifo #(
+        .DEPTH(RESEND_DEPTH),
+        .WIDTH(MATCH_W)
+    ) u_resend (
+        .clk              (clk),
+        .rst              (rst),
+        .push             (resend_push[s]),
+        .push_data        (resend_entry),
+        .full             (unused_resend_full),
+        .pop              (resend_pop[s]),
+        .pop_data         (resend_head[s]),
+        .empty            (resend_empty),
+        .count            (resend_count[s]),
+        .almost_full_level(RESEND_COUNT_W'(RESEND_DEPTH)),
+        .almost_full      (unused_resend_almost_full)
+    );
+
+    assign resend_valid[s] = !resend_empty;
+    assign resend_pop[s] = gate_cancel.take[s] && resend_valid[s];
+    assign match_pop[s] = gate_cancel.take[s] && !resend_valid[s];
+
+    // Hold the session's reports while its queue could not take every report in flight
+    assign report_hold[s] = resend_count[s] >= RESEND_COUNT_W'(RESEND_HOLD_LEVEL);
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -244,19 +324,26 @@ module szp_kill
     end
 
     // No gate cancel enters a slot while the audit FIFO is near full
-    assign gate_cancel.offer_valid[s] = match_valid[s] && in_flight[s] < CREDIT_W'(CREDITS)
-        && !cancel_hold;
-    assign gate_cancel.offer_handle[s] = match_handle[s];
-    assign gate_cancel.offer_generation[s] = match_generation[s];
-    assign gate_cancel.offer_account[s] = ACCOUNT_FIELD_W'(match_account[s]);
-    assign waiting[s] = match_valid[s] || found[s] || in_flight[s] != '0;
+    assign gate_cancel.offer_valid[s] = (resend_valid[s] || match_valid[s])
+        && in_flight[s] < CREDIT_W'(CREDITS) && !cancel_hold;
+    assign gate_cancel.offer_handle[s] = resend_valid[s] ? resend_head[s].handle
+        : match_handle[s];
+    assign gate_cancel.offer_generation[s] = resend_valid[s] ? resend_head[s].generation
+        : match_generation[s];
+    assign gate_cancel.offer_account[s] = ACCOUNT_FIELD_W'(resend_valid[s]
+        ? resend_head[s].account : match_account[s]);
+    assign waiting[s] = resend_valid[s] || match_valid[s] || found[s] || in_flight[s] != '0;
   end
+
+  // Hold each session's orders exactly while its status bit reads 1
+  assign order_hold = waiting;
 
   // Report status
   assign busy = kill_event || pending_any || sweep_running;
 
-  // Only one account target can wait for a sweep, so a further account kill must be refused
-  assign account_waiting = account_rise || pending_account_valid;
+  // Count account kills from Tk+1 until their sweep starts, and refuse a further one when 8 wait
+  assign accounts_waiting = account_queue_count + ACCOUNT_COUNT_W'(account_rise);
+  assign account_waiting = accounts_waiting >= ACCOUNT_COUNT_W'(ACCOUNT_QUEUE);
 
   always_ff @(posedge clk) begin
     if (rst) begin

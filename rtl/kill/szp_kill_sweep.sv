@@ -46,7 +46,6 @@ module szp_kill_sweep
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
   localparam logic [VISIT_W-1:0] END_ROW = VISIT_W'(ROWS);
   localparam int unsigned REREAD_LEVEL = 2;
-  localparam int unsigned CATCH_UP_ROWS = 8;
 
   typedef struct packed {
     logic toggle;
@@ -81,9 +80,11 @@ module szp_kill_sweep
   logic      [NUM_SESSIONS-1:0]               want_urgent;
   logic      [NUM_SESSIONS-1:0]               want_first;
   logic      [       ROW_W-1:0]               lowest_row;
-  logic      [       ROW_W-1:0]               highest_row;
+  logic      [       ROW_W-1:0]               turn_row;
+  logic      [   SESSION_W-1:0]               turn;
+  logic      [   SESSION_W-1:0]               turn_next;
+  logic                                       turn_found;
   logic      [       ROW_W-1:0]               refill_row;
-  logic                                       spread;
   logic                                       phase;
   logic      [       ROW_W-1:0]               chosen_row;
   logic      [NUM_SESSIONS-1:0][   ROW_W-1:0] want_row;
@@ -168,30 +169,42 @@ module szp_kill_sweep
     end
   end
 
-  // Serve the lowest row wanted, so that a session a few rows behind catches up and then shares
-  // the reads. When the rows lie far apart, serve the highest every other cycle, so that a
-  // session resuming far behind after a long backlog never halts the others.
+  // Serve the lowest row wanted every other cycle, so that a session a few rows behind catches
+  // up and then shares the reads. In the other cycles the sessions take turns, so that a session
+  // between a far lowest and a far highest one is never left without reads.
   assign want_first = want_visit | want_urgent;
 
   always_comb begin
-    lowest_row  = '1;
-    highest_row = '0;
-    refill_row  = '1;
+    lowest_row = '1;
+    refill_row = '1;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       if (want_first[s] && want_row[s] < lowest_row) lowest_row = want_row[s];
-      if (want_first[s] && want_row[s] > highest_row) highest_row = want_row[s];
       if (want_reread[s] && want_row[s] < refill_row) refill_row = want_row[s];
     end
   end
 
-  assign spread = 32'(highest_row - lowest_row) >= CATCH_UP_ROWS;
+  always_comb begin
+    int unsigned s;
+    turn_found = 1'b0;
+    turn_next  = turn;
+    turn_row   = '0;
+    for (int step = 0; step < NUM_SESSIONS; step++) begin
+      s = 32'(turn) + 32'(step);
+      if (s >= NUM_SESSIONS) s = s - NUM_SESSIONS;
+      if (!turn_found && want_first[s]) begin
+        turn_found = 1'b1;
+        turn_row   = want_row[s];
+        turn_next  = (s + 1 == NUM_SESSIONS) ? '0 : SESSION_W'(s + 1);
+      end
+    end
+  end
 
   // A session that reads its held row again to refill its buffer waits for a cycle that no
   // other session needs, unless its buffer runs low, because each such read yields a single
   // match while other reads move the stored row on.
   always_comb begin
     if (want_first != '0) begin
-      chosen_row = (phase && spread) ? highest_row : lowest_row;
+      chosen_row = phase ? turn_row : lowest_row;
     end else begin
       chosen_row = refill_row;
     end
@@ -208,11 +221,13 @@ module szp_kill_sweep
   always_ff @(posedge clk) begin
     if (rst) begin
       phase <= 1'b0;
+      turn <= '0;
       arrive_valid <= 1'b0;
       arrive_row <= '0;
       arrive_visit <= '0;
     end else begin
       phase <= !phase;
+      if (phase && turn_found && !start) turn <= turn_next;
       arrive_valid <= sweep_read;
       arrive_row <= sweep_row;
       arrive_visit <= start ? can_match : visit_grant;

@@ -16,6 +16,7 @@ module szp_kill_verdict
     input  logic                                          account_kill,
     input  logic                       [   ACCOUNT_W-1:0] account,
            szp_verdict_if.checker_port                    verdict,
+    output logic                                          report_killed,
     output logic                                          init_busy
 );
 
@@ -49,6 +50,20 @@ module szp_kill_verdict
   logic                                               governed_q;
   logic           [STAGE_VERDICT:2]                   killed_q;
 
+  // Refusing reports, judged at S and carried to L+1
+  logic           [    STAMP_W-1:0]                   report_age_stamp;
+  logic           [      AGE_W-1:0]                   report_age;
+  logic                                               report_governed;
+  logic                                               report_state_killed;
+  logic                                               report_forward_hit;
+  logic                                               report_forward_kill;
+  logic                                               report_governed_q;
+  logic                                               report_state_killed_q;
+  logic                                               report_forward_hit_q;
+  logic                                               report_forward_kill_q;
+  logic                                               report_table_killed;
+  logic           [ STAGE_LEDGER+1:2]                   report_killed_q;
+
   logic                                               table_killed;
   logic                                               init_write;
   logic           [  ACCOUNT_W-1:0]                   init_row;
@@ -69,6 +84,10 @@ module szp_kill_verdict
   assign age_stamp = cycle - (slot.ord_launch - STAMP_W'(DECISION_LATENCY));
   assign age = (age_stamp >= STAMP_W'(MAX_AGE)) ? AGE_W'(MAX_AGE)
       : (age_stamp == '0) ? AGE_W'(1) : AGE_W'(age_stamp);
+
+  assign report_age_stamp = cycle - (slot.exe_launch - STAMP_W'(DECISION_LATENCY));
+  assign report_age = (report_age_stamp >= STAMP_W'(MAX_AGE)) ? AGE_W'(MAX_AGE)
+      : (report_age_stamp == '0) ? AGE_W'(1) : AGE_W'(report_age_stamp);
 
   // Keep the global and session kill state of the last cycles
   always_ff @(posedge clk) begin
@@ -139,6 +158,54 @@ module szp_kill_verdict
     forward_kill_q <= forward_kill;
   end
 
+  // Judge a refusing report against the kill state that governs it, for a gate cancel after a
+  // refused cancel. The report's account and session equal its order's when it takes effect.
+  assign report_governed = slot.exe_valid && slot.exe_reason == REASON_NONE
+      && (slot.exe.msg_type == EXEC_CANCEL_REJECTED || slot.exe.msg_type == EXEC_REPLACE_REJECTED);
+
+  always_comb begin
+    report_state_killed = global_history[GOVERN_LAG+32'(report_age)];
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (slot.session == SESSION_W'(s) && session_history[GOVERN_LAG+32'(report_age)][s]) begin
+        report_state_killed = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    report_forward_hit  = 1'b0;
+    report_forward_kill = 1'b0;
+    for (int position = HISTORY; position > GOVERN_LAG; position--) begin
+      if (position >= GOVERN_LAG + 32'(report_age) && account_line[position].valid
+          && account_line[position].account == slot.exe.account[ACCOUNT_W-1:0]) begin
+        report_forward_hit  = 1'b1;
+        report_forward_kill = account_line[position].kill;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    report_state_killed_q <= report_state_killed;
+    report_forward_hit_q  <= report_forward_hit;
+    report_forward_kill_q <= report_forward_kill;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      report_governed_q <= 1'b0;
+      report_killed_q   <= '0;
+    end else begin
+      report_governed_q <= report_governed;
+      report_killed_q <= {
+        report_killed_q[STAGE_LEDGER:2],
+        report_governed_q && (report_state_killed_q
+            || (report_forward_hit_q ? report_forward_kill_q : report_table_killed))
+      };
+    end
+  end
+
+  assign report_killed = report_killed_q[STAGE_LEDGER+1];
+
   // Clear the account table after reset
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -163,6 +230,20 @@ module szp_kill_verdict
       .rd_en  (governed),
       .rd_addr(slot.ord.account[ACCOUNT_W-1:0]),
       .rd_data(table_killed),
+      .wr_en  (table_write),
+      .wr_addr(table_row),
+      .wr_data(table_value)
+  );
+
+  // Second copy of the table for the execution lane
+  szp_ram_1r1w #(
+      .DEPTH(NUM_ACCOUNTS),
+      .WIDTH(1)
+  ) u_report_accounts (
+      .clk    (clk),
+      .rd_en  (report_governed),
+      .rd_addr(slot.exe.account[ACCOUNT_W-1:0]),
+      .rd_data(report_table_killed),
       .wr_en  (table_write),
       .wr_addr(table_row),
       .wr_data(table_value)

@@ -16,7 +16,15 @@ module szp_exec
     szp_exec_delta_if.exec delta,
 
     // Anomaly flags of the report decided at L
-    output logic [ANOMALY_W-1:0] anomaly
+    output logic [ANOMALY_W-1:0] anomaly,
+
+    // Refused cancel of a live order, one cycle after L
+    output logic recancel_valid,
+    output logic [SESSION_W-1:0] recancel_session,
+    output logic [ACCOUNT_FIELD_W-1:0] recancel_account,
+    output logic [HANDLE_W-1:0] recancel_handle,
+    output logic [GEN_W-1:0] recancel_generation,
+    output logic [STAMP_W-1:0] recancel_launch
 );
   localparam int unsigned INDEX_W = (NUM_HANDLES > 1) ? $clog2(NUM_HANDLES) : 1;
 
@@ -39,6 +47,8 @@ module szp_exec
   exe_rec_t to_stage6;
   exe_rec_t to_stage7;
   exe_rec_t to_stage8;
+  logic [EXEC_LAST:1][STAMP_W-1:0] launch;
+  logic refused_live;
 
   assign of = link.order_fwd;
   assign order_write = link.order_write;
@@ -251,8 +261,28 @@ module szp_exec
       .free_coid      (link.free_coid),
       .free_handle    (link.free_handle),
       .free_generation(link.free_generation),
+      .refused_live   (refused_live),
       .anomaly        (anomaly)
   );
+
+  // Carry the launch stamp to L for the kill unit
+  always_ff @(posedge clk) begin
+    launch <= {launch[EXEC_LAST-1:1], slot.exe_launch};
+  end
+
+  // Report a refused cancel of a live order one cycle after L
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      recancel_valid <= 1'b0;
+    end else begin
+      recancel_valid <= refused_live;
+    end
+    recancel_session <= link.free_session;
+    recancel_account <= ex[EXEC_LAST].account;
+    recancel_handle <= ex[EXEC_LAST].handle;
+    recancel_generation <= link.free_generation;
+    recancel_launch <= launch[EXEC_LAST];
+  end
 
   // Publish the lane for the order table
   always_comb begin

@@ -16,6 +16,7 @@ module szp_exec_apply
     output logic [COID_W-1:0] free_coid,
     output logic [HANDLE_W-1:0] free_handle,
     output logic [GEN_W-1:0] free_generation,
+    output logic refused_live,
     output logic [ANOMALY_W-1:0] anomaly
 );
   logic [ORDER_LAST:1] accepts;
@@ -86,6 +87,10 @@ module szp_exec_apply
     free_coid = order.coid;
     free_handle = ledger.handle;
     free_generation = order.generation;
+
+    // A refusal that leaves the order live with no cancel pending
+    refused_live = !closed && !cancel_after && (answers_cancel
+        || (answers_replace && ledger.is_replace_rejected));
 
     anomaly = '0;
     if (ledger.valid) begin

@@ -16,8 +16,39 @@ module szp_kill_sweep_chk
     input logic [NUM_SESSIONS-1:0][    HANDLE_W-1:0] extract_handle,
     input logic [NUM_SESSIONS-1:0]                   accept,
     input logic [NUM_SESSIONS-1:0][STEP_HANDLES-1:0] held,
-    input logic [NUM_SESSIONS-1:0][     VISIT_W-1:0] visit
+    input logic [NUM_SESSIONS-1:0][     VISIT_W-1:0] visit,
+    input logic [NUM_SESSIONS-1:0][STEP_HANDLES-1:0] fresh,
+    input logic [NUM_SESSIONS-1:0]                   holding,
+    input logic [NUM_SESSIONS-1:0]                   buffer_full,
+    input logic [NUM_SESSIONS-1:0]                   sweeping
 );
+
+  // Cycles since the start, matches found and cycles stalled on a full buffer, per session
+  int unsigned elapsed;
+  int unsigned found_count[NUM_SESSIONS];
+  int unsigned stall_count[NUM_SESSIONS];
+  int unsigned total_found;
+
+  always_ff @(posedge clk) begin
+    if (rst || start) begin
+      elapsed <= 0;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        found_count[s] <= 0;
+        stall_count[s] <= 0;
+      end
+    end else begin
+      elapsed <= elapsed + 1;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        if (accept[s]) found_count[s] <= found_count[s] + $countones(fresh[s]);
+        if (holding[s] && buffer_full[s]) stall_count[s] <= stall_count[s] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    total_found = 0;
+    for (int s = 0; s < NUM_SESSIONS; s++) total_found += found_count[s];
+  end
 
   logic [NUM_SESSIONS-1:0]               seen;
   logic [NUM_SESSIONS-1:0][HANDLE_W-1:0] last_handle;
@@ -60,6 +91,21 @@ module szp_kill_sweep_chk
 
     assert property (@(posedge clk) disable iff (rst) !running |-> held[s] == '0)
     else $error("szp_kill_sweep_chk: session %0d holds matches with the sweep over", s);
+
+    // Check the last block against the sweep's share of the bound in the specification, with
+    // the cycles the session stalled on its own full buffer in place of its pacing term
+    assert property (@(posedge clk) disable iff (rst) $fell(sweeping[s]) |->
+        elapsed <= 4 + (NUM_SESSIONS + 1) * (ROWS + 1) + 4 * total_found
+        + (NUM_SESSIONS + 3) * found_count[s] + stall_count[s])
+    else
+      $error(
+          "szp_kill_sweep_chk: session %0d read its last block %0d cycles after the start, %0d found of %0d, %0d stalled",
+          s,
+          elapsed,
+          found_count[s],
+          total_found,
+          stall_count[s]
+      );
   end
 
 endmodule
@@ -78,5 +124,9 @@ bind szp_kill_sweep szp_kill_sweep_chk #(
     .extract_handle(extract_handle),
     .accept        (accept),
     .held          (held),
-    .visit         (visit)
+    .visit         (visit),
+    .fresh         (fresh),
+    .holding       (holding),
+    .buffer_full   (buffer_full),
+    .sweeping      (sweeping)
 );

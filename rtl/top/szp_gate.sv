@@ -86,6 +86,8 @@ module szp_gate #(
   logic [NUM_SESSIONS-1:0] order_framed;
   logic reference_hold;
   logic [NUM_SESSIONS-1:0] kill_hold;
+  logic [NUM_SESSIONS-1:0] kill_report_hold;
+  logic [3:0] kill_accounts_waiting;
   logic kill_init_busy;
   logic kill_global_state;
   logic [NUM_SESSIONS-1:0] kill_session_state;
@@ -135,6 +137,7 @@ module szp_gate #(
   szp_verdict_if kill_verdict (.clk(clk));
   szp_order_ctx_if order_ctx (.clk(clk));
   szp_exec_delta_if exec_delta (.clk(clk));
+  szp_recancel_if recancel (.clk(clk));
   szp_order_exec_if order_exec (.clk(clk));
   szp_ledger_if ledger (.clk(clk));
   szp_handoff_if handoff (.clk(clk));
@@ -193,7 +196,6 @@ module szp_gate #(
   assign order_readback.req_key = '0;
 
   // Hold a session's orders while it has gate cancels waiting
-  assign kill_hold = kill_waiting;
 
   // Rate buckets
   szp_rate #(
@@ -235,7 +237,7 @@ module szp_gate #(
     ) u_execution_framer (
         .clk(clk),
         .rst(rst),
-        .hold(config_busy | audit_hold),
+        .hold(config_busy | kill_report_hold[s] | audit_hold),
         .s_tvalid(s_exe_tvalid[s]),
         .s_tready(s_exe_tready[s]),
         .s_tdata(s_exe_tdata[s]),
@@ -384,7 +386,13 @@ module szp_gate #(
       .lookup(lookup),
       .link(order_exec),
       .delta(exec_delta),
-      .anomaly(anomaly)
+      .anomaly(anomaly),
+      .recancel_valid(recancel.valid),
+      .recancel_session(recancel.session),
+      .recancel_account(recancel.account),
+      .recancel_handle(recancel.handle),
+      .recancel_generation(recancel.generation),
+      .recancel_launch(recancel.launch)
   );
 
   // Ledgers, check and reserve
@@ -435,6 +443,7 @@ module szp_gate #(
       .slot(slot),
       .ledger(ledger),
       .order_ctx(order_ctx),
+      .recancel(recancel),
       .free_valid(order_exec.free_valid),
       .free_handle(order_exec.free_handle),
       .link_up(link_up),
@@ -449,7 +458,10 @@ module szp_gate #(
       .done(kill_done),
       .done_event(kill_done_event),
       .waiting(kill_waiting),
+      .order_hold(kill_hold),
+      .report_hold(kill_report_hold),
       .account_waiting(kill_account_waiting),
+      .accounts_waiting(kill_accounts_waiting),
       .verdict(kill_verdict),
       .gate_cancel(cancel_path),
       .cancel_hold(audit_hold),
@@ -495,6 +507,7 @@ module szp_gate #(
       .kill_done_event(kill_done_event),
       .kill_waiting(kill_waiting),
       .kill_account_waiting(kill_account_waiting),
+      .kill_accounts_waiting(kill_accounts_waiting),
       .units_busy(units_busy),
       .busy(config_busy),
       .irq(irq),

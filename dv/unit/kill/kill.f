@@ -4,6 +4,7 @@ rtl/if/szp_ledger_if.sv
 rtl/if/szp_order_ctx_if.sv
 rtl/if/szp_verdict_if.sv
 rtl/kill/szp_gate_cancel_if.sv
+rtl/if/szp_recancel_if.sv
 rtl/common/szp_ram_1r1w.sv
 rtl/common/szp_ram_2r1w.sv
 rtl/common/szp_fifo.sv

@@ -38,6 +38,16 @@ module tb_szp_kill
     bit drop;
   } flight_t;
 
+  typedef struct {
+    bit valid;
+    int session;
+    int account;
+    int handle;
+    int generation;
+    int completion;
+    bit refusal;
+  } tap_t;
+
   logic clk;
   logic rst;
 
@@ -51,6 +61,7 @@ module tb_szp_kill
   szp_order_ctx_if order_ctx (.clk(clk));
   szp_verdict_if verdict (.clk(clk));
   szp_gate_cancel_if #(.NUM_SESSIONS(NUM_SESSIONS)) gate_cancel (.clk(clk));
+  szp_recancel_if recancel (.clk(clk));
 
   logic                           free_valid;
   logic [HANDLE_W-1:0]            free_handle;
@@ -66,7 +77,10 @@ module tb_szp_kill
   logic                           done;
   logic                           done_event;
   logic [NUM_SESSIONS-1:0]        waiting;
+  logic [NUM_SESSIONS-1:0]        order_hold;
+  logic [NUM_SESSIONS-1:0]        report_hold;
   logic                           account_waiting;
+  logic [3:0]                     accounts_waiting;
   logic                           init_busy;
   logic                           cancel_hold;
 
@@ -80,6 +94,7 @@ module tb_szp_kill
       .slot                (slot),
       .ledger              (ledger),
       .order_ctx           (order_ctx),
+      .recancel            (recancel),
       .free_valid          (free_valid),
       .free_handle         (free_handle),
       .link_up             (link_up),
@@ -94,7 +109,10 @@ module tb_szp_kill
       .done                (done),
       .done_event          (done_event),
       .waiting             (waiting),
+      .order_hold          (order_hold),
+      .report_hold         (report_hold),
       .account_waiting     (account_waiting),
+      .accounts_waiting    (accounts_waiting),
       .verdict             (verdict),
       .gate_cancel         (gate_cancel),
       .cancel_hold         (cancel_hold),
@@ -125,8 +143,10 @@ module tb_szp_kill
   int       drop_percent;
   int       hold_percent;
 
-  // Egress pacing for the bound check, off while pace_gap is 0
+  // Egress pacing for the bound check, off while pace_gap is 0. Session s is paced at
+  // pace_gap + s * pace_step.
   int       pace_gap;
+  int       pace_step;
   int       last_start    [NUM_SESSIONS];
   int       starts        [NUM_SESSIONS][$];
 
@@ -151,6 +171,15 @@ module tb_szp_kill
     slot.ord = '0;
     slot.session = '0;
     slot.ord_launch = '0;
+    slot.exe = '0;
+    slot.exe_reason = REASON_NONE;
+    slot.exe_launch = '0;
+    recancel.valid = 1'b0;
+    recancel.session = '0;
+    recancel.account = '0;
+    recancel.handle = '0;
+    recancel.generation = '0;
+    recancel.launch = '0;
     ledger.slot_valid = 1'b0;
     ledger.ord_valid = 1'b0;
     ledger.ord_accept = 1'b0;
@@ -317,8 +346,8 @@ module tb_szp_kill
       item.generation = int'(gate_cancel.offer_generation[session]);
       item.account = int'(gate_cancel.offer_account[session]);
       item.due = cycle + STAGE_LEDGER + $urandom_range(return_delay, 1);
-      if (pace_gap > 0 && item.due < last_start[session] + pace_gap) begin
-        item.due = last_start[session] + pace_gap;
+      if (pace_gap > 0 && item.due < last_start[session] + pace_gap + session * pace_step) begin
+        item.due = last_start[session] + pace_gap + session * pace_step;
       end
       while (due_taken(item.due)) item.due++;
       last_start[session] = item.due;
@@ -451,6 +480,7 @@ module tb_szp_kill
     drop_percent = 10;
     hold_percent = (test_name == "kill_unit_summary") ? 20 : 0;
     pace_gap = 0;
+    pace_step = 0;
     $display("Running %s with %0d handles", test_name, NUM_HANDLES);
     reset_all();
     wait_init();
@@ -464,6 +494,9 @@ module tb_szp_kill
       "kill_unit_overlap": run_overlap();
       "kill_unit_hold": run_hold();
       "kill_unit_cross": run_cross();
+      "kill_unit_accounts": run_accounts();
+      "kill_unit_spread": run_spread();
+      "kill_unit_recancel": run_recancel();
       default: begin
         $display("ERROR unknown test %s", test_name);
         $fatal(1);
@@ -873,9 +906,9 @@ module tb_szp_kill
       if (!u_kill.sweep_running) begin
         first_over = 1;
         $display("cycle %0d: first sweep over", cycle);
-      end else if (!account_waiting || !busy) begin
-        $display("ERROR cycle %0d: account waiting %b busy %b during the first sweep", cycle,
-                 account_waiting, busy);
+      end else if (accounts_waiting != 4'd1 || account_waiting || !busy) begin
+        $display("ERROR cycle %0d: %0d account kills waiting, full %b, busy %b during the first sweep",
+                 cycle, accounts_waiting, account_waiting, busy);
         errors++;
       end
       step();
@@ -1112,6 +1145,346 @@ module tb_szp_kill
       end
     end
     compare_offers("cross-session global kill");
+  endtask
+
+  // Nine account kills written back to back, the ninth once the first sweep has started. At most
+  // eight wait, each counts from its command until its sweep starts, and the sweeps run one after
+  // another in the order written, so each session sees every account's orders in turn.
+  task automatic run_accounts();
+    int accounts[9];
+    int commands[$];
+    int pops[$];
+    int previous;
+    int written;
+    bit previous_full;
+    bit saw_full;
+    drop_percent = 0;
+    for (int index = 0; index < 9; index++) accounts[index] = 10 + index;
+
+    // Place orders of the nine accounts on every session
+    for (int index = 0; index < 270; index++) begin
+      automatic int handle = pick_handle(0, NUM_HANDLES - 1);
+      idle_inputs();
+      cycle_body();
+      if (handle >= 0) new_order(index % NUM_SESSIONS, accounts[index%9], handle);
+      step();
+    end
+    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+      idle_inputs();
+      cycle_body();
+      step();
+    end
+    $display("cycle %0d: %0d live orders", cycle, live.size());
+
+    previous = 0;
+    previous_full = 0;
+    saw_full = 0;
+    written = 0;
+    while (written < 9 || busy || waiting != '0 || in_flight.size() != 0) begin
+      automatic bit command = 0;
+      idle_inputs();
+      cycle_body();
+      take_offers();
+      check_status();
+      account_command = 1'b0;
+
+      // The register refuses a kill written while eight wait
+      if (written < 9 && !previous_full) begin
+        expect_target(0, 0, accounts[written]);
+        account_command = 1'b1;
+        account_kill = 1'b1;
+        account = ACCOUNT_W'(accounts[written]);
+        commands.push_back(cycle);
+        written++;
+        command = 1;
+      end
+      #0;
+
+      // Check the count against the commands and the sweep starts it implies
+      if (int'(accounts_waiting) == previous + int'(command) - 1) begin
+        automatic int start = cycle - 1;
+        foreach (commands[index]) begin
+          if (commands[index] <= start && start < commands[index] + KILL_SWEEP_START - 1) begin
+            $display("ERROR cycle %0d: a sweep started %0d cycles after an account command",
+                     cycle, start - commands[index]);
+            errors++;
+          end
+        end
+        if (pops.size() != 0 && start - pops[$] < ROWS) begin
+          $display("ERROR cycle %0d: sweeps started %0d cycles apart", cycle, start - pops[$]);
+          errors++;
+        end
+        pops.push_back(start);
+      end else if (int'(accounts_waiting) != previous + int'(command)) begin
+        $display("ERROR cycle %0d: %0d account kills waiting after %0d and a command %b", cycle,
+                 accounts_waiting, previous, command);
+        errors++;
+      end
+      if (account_waiting != (accounts_waiting == 4'd8) || accounts_waiting > 4'd8) begin
+        $display("ERROR cycle %0d: %0d account kills waiting, full %b", cycle, accounts_waiting,
+                 account_waiting);
+        errors++;
+      end
+      if (account_waiting) saw_full = 1;
+      previous = int'(accounts_waiting);
+      previous_full = account_waiting;
+      step();
+      if (cycle > 400_000) begin
+        $display("ERROR account kills not finished by cycle %0d", cycle);
+        errors++;
+        break;
+      end
+    end
+    idle_inputs();
+    step();
+    $display("cycle %0d: %0d account kills written, %0d sweeps started, eight waiting seen %b",
+             cycle, written, pops.size(), saw_full);
+    if (!saw_full || pops.size() != 9 || accounts_waiting != 0 || !done) begin
+      $display("ERROR expected eight waiting at once and nine sweeps");
+      errors++;
+    end
+    compare_offers("nine account kills");
+  endtask
+
+  // Refusing reports of orders that stay live, with kills and releases changing around them. A
+  // report that a kill governs gets one gate cancel of its session, ahead of sweep gate
+  // cancels, and a session's queue holds its s_exe once it has four waiting.
+  task automatic run_recancel();
+    tap_t taps[int];
+    bit hold_history[int][NUM_SESSIONS];
+    int queued[NUM_SESSIONS];
+    int last_completion[NUM_SESSIONS];
+    int next_handle;
+    int governed;
+    int passed;
+    drop_percent = 10;
+    return_delay = 60;
+    next_handle = NUM_HANDLES / 2;
+    governed = 0;
+    passed = 0;
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      queued[s] = 0;
+      last_completion[s] = -100;
+    end
+
+    for (int step_index = 0; step_index < 30_000; step_index++) begin
+      automatic int session = cycle % NUM_SESSIONS;
+      idle_inputs();
+      account_command = 1'b0;
+
+      // Check the queues, the holds and the offers against the count of each session
+      #0;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        automatic int outstanding = 0;
+        foreach (in_flight[index]) if (in_flight[index].session == s) outstanding++;
+        hold_history[cycle][s] = report_hold[s];
+        if (report_hold[s] != (queued[s] >= 4)) begin
+          $display("ERROR cycle %0d: session %0d report hold %b with %0d queued", cycle, s,
+                   report_hold[s], queued[s]);
+          errors++;
+        end
+        if (queued[s] != 0 && (!waiting[s] || !order_hold[s])) begin
+          $display("ERROR cycle %0d: session %0d has %0d queued but waiting %b hold %b", cycle, s,
+                   queued[s], waiting[s], order_hold[s]);
+          errors++;
+        end
+        if (queued[s] != 0 && outstanding < CREDITS && !gate_cancel.offer_valid[s]) begin
+          $display("ERROR cycle %0d: session %0d has %0d queued and credit but offers nothing",
+                   cycle, s, queued[s]);
+          errors++;
+        end
+      end
+      cycle_body();
+      if (gate_cancel.offer_valid[session] && !slot.ord_valid) queued[session]--;
+      take_offers();
+
+      // Change the kill registers now and then
+      if (chance(2) != 0) global_killed = chance(20) != 0;
+      if (chance(2) != 0) session_killed = NUM_SESSIONS'($urandom());
+      if (chance(3) != 0 && !account_waiting) begin
+        account_command = 1'b1;
+        account_kill = chance(50) != 0;
+        account = ACCOUNT_W'($urandom_range(3));
+        account_events.push_back('{cycle, int'(account), int'(account_kill)});
+      end
+      global_history[cycle] = global_killed;
+      session_history[cycle] = int'(session_killed);
+
+      // Present a report of this slot's session that completed one to four cycles ago, when its
+      // stream was not held then and the framer spacing allows it
+      if (chance(40) != 0) begin
+        automatic int completion = cycle - $urandom_range(4, 1);
+        if (completion >= last_completion[session] + 6 && hold_history.exists(completion)
+            && !hold_history[completion][session]) begin
+          automatic tap_t tap;
+          automatic int kind = $urandom_range(9);
+          tap.valid = chance(80) != 0;
+          tap.session = session;
+          tap.account = (chance(70) != 0) ? $urandom_range(3) : $urandom_range(NUM_ACCOUNTS - 1);
+          tap.handle = next_handle;
+          tap.generation = $urandom_range(255);
+          tap.completion = completion;
+          tap.refusal = kind < 8;
+          next_handle = (next_handle + 1 < NUM_HANDLES) ? next_handle + 1 : NUM_HANDLES / 2;
+          last_completion[session] = completion;
+          slot.slot_valid = 1'b1;
+          slot.exe_valid = 1'b1;
+          slot.session = SESSION_W'(session);
+          slot.exe = '0;
+          slot.exe.msg_type = (kind < 4) ? EXEC_CANCEL_REJECTED
+              : (kind < 8) ? EXEC_REPLACE_REJECTED : EXEC_FILL;
+          slot.exe.account = ACCOUNT_FIELD_W'(tap.account);
+          slot.exe_launch = STAMP_W'(completion + DECISION_LATENCY);
+          taps[cycle+STAGE_LEDGER+1] = tap;
+        end
+      end
+
+      // Drive the order table's refusal one cycle after L and model the kill that governs it
+      if (taps.exists(cycle)) begin
+        automatic tap_t tap = taps[cycle];
+        automatic int seen = tap.completion - (KILL_DELAY - 1);
+        automatic bit killed = 0;
+        if (global_history.exists(seen) && global_history[seen]) killed = 1;
+        if (session_history.exists(seen) && session_history[seen][tap.session]) killed = 1;
+        begin
+          automatic bit account_killed = 0;
+          foreach (account_events[index]) begin
+            if (account_events[index][0] <= seen && account_events[index][1] == tap.account) begin
+              account_killed = account_events[index][2] != 0;
+            end
+          end
+          if (account_killed) killed = 1;
+        end
+        recancel.valid = tap.valid && tap.refusal;
+        recancel.session = SESSION_W'(tap.session);
+        recancel.account = ACCOUNT_FIELD_W'(tap.account);
+        recancel.handle = HANDLE_W'(tap.handle);
+        recancel.generation = GEN_W'(tap.generation);
+        recancel.launch = STAMP_W'(tap.completion + DECISION_LATENCY);
+        if (tap.valid && tap.refusal && killed) begin
+          expected[tap.session].push_back(tap.handle);
+          live[tap.handle] = '{session: tap.session, account: tap.account,
+                               generation: tap.generation};
+          queued[tap.session]++;
+          governed++;
+        end else if (tap.valid && tap.refusal) begin
+          passed++;
+        end
+        taps.delete(cycle);
+      end
+      step();
+    end
+
+    // Let the queues empty
+    while (busy || waiting != '0 || in_flight.size() != 0) begin
+      automatic int session = cycle % NUM_SESSIONS;
+      idle_inputs();
+      cycle_body();
+      if (gate_cancel.offer_valid[session]) queued[session]--;
+      take_offers();
+      step();
+      if (cycle > 200_000) begin
+        $display("ERROR queues not empty by cycle %0d", cycle);
+        errors++;
+        break;
+      end
+    end
+    $display("refused cancels: %0d under a kill, %0d with no kill in force", governed, passed);
+    if (governed < 100 || passed < 100) begin
+      $display("ERROR refused cancels not covered both ways");
+      errors++;
+    end
+    compare_offers("refused cancels");
+  endtask
+
+  // Orders of four sessions spread over every block, a few rows dense, and egress paced at 6, 9,
+  // 12 and 15 cycles. The n-th gate cancel of session s must start by Tk + 320 + n * gap(s),
+  // and each session's sweep must read its last block within the bound of the specification.
+  task automatic run_spread();
+    int kill_cycle;
+    int counts[NUM_SESSIONS];
+    drop_percent = 0;
+    return_delay = 8;
+    pace_gap = 6;
+    pace_step = 3;
+    for (int round = 0; round < 3; round++) begin
+      for (int index = 0; index < 640; index++) begin
+        automatic int handle;
+        if (index % 5 == 0) begin
+          automatic int block = $urandom_range(ROWS - 1);
+          handle = pick_handle(block * STEP_HANDLES, block * STEP_HANDLES + 63);
+        end else begin
+          handle = pick_handle(0, NUM_HANDLES - 1);
+        end
+        idle_inputs();
+        cycle_body();
+        if (handle >= 0) new_order($urandom_range(NUM_SESSIONS - 1), index % 16, handle);
+        step();
+      end
+      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+        idle_inputs();
+        cycle_body();
+        step();
+      end
+      $display("cycle %0d: round %0d, %0d live orders", cycle, round, live.size());
+
+      expect_target(1, 0, -1);
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        counts[s] = expected[s].size();
+        starts[s].delete();
+      end
+      idle_inputs();
+      kill_cycle = cycle;
+      kill_global();
+      step();
+      drain($sformatf("round %0d global kill", round), 40_000);
+
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        automatic int gap = pace_gap + s * pace_step;
+        automatic int worst = -1_000_000;
+        automatic int worst_index = 0;
+        if (starts[s].size() != counts[s]) begin
+          $display("ERROR session %0d: %0d gate cancels started, model %0d", s, starts[s].size(),
+                   counts[s]);
+          errors++;
+        end
+        foreach (starts[s][index]) begin
+          automatic int late = starts[s][index] - (kill_cycle + 320 + (index + 1) * gap);
+          if (late > worst) begin
+            worst = late;
+            worst_index = index + 1;
+          end
+          if (late > 0) begin
+            $display("ERROR session %0d: gate cancel %0d starts at Tk+%0d, bound Tk+%0d", s,
+                     index + 1, starts[s][index] - kill_cycle, 320 + (index + 1) * gap);
+            errors++;
+          end
+        end
+        $display("session %0d: %0d gate cancels at gap %0d, closest to the bound is %0d at %0d cycles from it",
+                 s, starts[s].size(), gap, worst_index, worst);
+      end
+      compare_offers($sformatf("round %0d", round));
+
+      // Release and end every order before the next round
+      idle_inputs();
+      global_killed = 1'b0;
+      step();
+      begin
+        automatic int handles[$];
+        foreach (live[handle]) handles.push_back(handle);
+        foreach (handles[index]) begin
+          idle_inputs();
+          cycle_body();
+          freeing[cycle+1] = handles[index];
+          step();
+        end
+      end
+      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+        idle_inputs();
+        cycle_body();
+        step();
+      end
+    end
   endtask
 
 endmodule
