@@ -903,6 +903,7 @@ module tb_szp_kill
       cycle_body();
       take_offers();
       check_status();
+      #0;
       if (!u_kill.sweep_running) begin
         first_over = 1;
         $display("cycle %0d: first sweep over", cycle);
