@@ -936,8 +936,8 @@ replaces the staged version. Writing 2 to ``STAGE_CMD`` reads back into
 A write to ``COMMIT`` whose data handshake completes in cycle Tc increments the
 epoch for every record that completes at T >= Tc+8. Each order is judged by
 exactly one epoch, the one stamped at its completion, for every table. Traffic
-never waits for a commit, and a commit waits only for the audit stream (see
-`Audit stream`_).
+never waits for a commit, and the audit stream never delays one. A commit
+write is refused only while 16 commit records wait (see `Audit stream`_).
 
 A staging write that has not yet written its table when a commit is written in
 cycle Tc, or that is started from Tc to Tc+39, waits (``STAGE_STATUS`` busy)
@@ -1239,9 +1239,19 @@ latency`_.
 
 A commit written in cycle Tc yields one record. It is placed after the records
 of the first slot with L >= Tc that yields at most one record, where a cycle in
-which no slot reaches L counts as a slot that yields none. The slave does not
-accept another write to ``COMMIT`` until that record has been placed, so commit
-records follow in commit order and a commit write can wait a few cycles.
+which no slot reaches L counts as a slot that yields none. Commit records that
+are placed after the same slot follow each other in commit order.
+
+A commit record waits from its ``COMMIT`` write until the ``m_aud`` beat that
+carries it is accepted, and up to 16 commit records can wait. In a cycle in
+which fewer than 16 wait, a write to ``COMMIT`` is accepted like any other
+register write, whatever ``m_aud_tready`` and the audit hold do, and it takes
+effect at Tc+8. In a cycle in which 16 wait, a write to ``COMMIT`` is accepted
+and answered SLVERR, and it changes nothing: the epoch does not advance and no
+record is written. A record counts as waiting in cycle t when its ``COMMIT``
+write was accepted before t and the beat that carries it was not accepted
+before t. Refusing the write instead of holding it keeps the register
+interface free for kill writes while ``m_aud`` stalls.
 
 Each beat of ``m_aud`` carries one or two records. Record 0 is in
 ``tdata[511:0]`` and comes first in stream order, record 1 is in
@@ -1251,13 +1261,18 @@ is zero and so is ``tdata[1023:512]``. ``tlast`` is high on every beat. Whether
 two records share a beat depends on timing, so you should read the stream as a
 sequence of records and use ``audit_sequence`` to detect a gap.
 
-The audit FIFO holds 128 records. In every cycle that follows a cycle in which
-it holds 80 or more, ``tready`` of every ``s_ord`` and ``s_exe`` is low, no
-write to ``COMMIT`` is accepted and no gate cancel starts. At most 32 records
-can still arrive once this hold is on, so the FIFO never overflows however
-long ``m_aud_tready`` stays low. With ``m_aud_tready`` high the FIFO drains
-two records a cycle, as fast as the pipeline can make them, so the hold is
-reached only while the sink stalls.
+The audit FIFO holds 128 records: 112 places for the records of slots and 16
+for commit records. In every cycle that follows a cycle in which it holds 80 or
+more records of slots, counting those whose slot has passed L and that are on
+their way in, ``tready`` of every ``s_ord`` and ``s_exe`` is low and no gate
+cancel starts. Commits are not held. When this hold comes on, the FIFO holds at
+most 79 records of slots. A record whose last beat was accepted before the hold
+has its slot at most four cycles later, so the records of at most 16 more
+slots, at most 32 records, can still arrive. The records of slots therefore
+never take more than 111 of their 112 places, and commit records never more
+than their 16, so the FIFO never overflows however long ``m_aud_tready`` stays
+low. With ``m_aud_tready`` high the FIFO drains two records a cycle, as fast as
+the pipeline can make them, so the hold is reached only while the sink stalls.
 
 Flow control
 ------------
@@ -1269,7 +1284,7 @@ in these cases, in which ``tready`` drops:
 * on a ``tlast`` beat fewer than 6 cycles after the stream's previous completion, and after a short record (see `Record framing`_),
 * on ``s_ord`` only, when the egress buffer of a stalled ``m_ord`` or ``m_rsp`` of the session already holds 3 or more decisions (each buffer holds 5 decisions, and at most 3 can still be in flight when ``tready`` drops),
 * on ``s_ord`` only, while its session has gate cancels waiting (see `Kill switch and mass cancel`_),
-* while the audit FIFO holds 80 or more records, which happens only while ``m_aud_tready`` is low (see `Audit stream`_).
+* while the audit FIFO holds 80 or more records of slots, which happens only while ``m_aud_tready`` is low (see `Audit stream`_).
 
 ``s_ref`` is backpressured while its table write waits for a free cycle.
 
@@ -1295,7 +1310,8 @@ accepted in the same cycle see the read return the value from before the
 write. Reads of undefined addresses and the following writes are answered
 SLVERR and change nothing: a write strobe other than all ones, an undefined
 address, a read-only register, a register of an engine that is busy, a command
-value that is not listed, and an epoch write after the first record.
+value that is not listed, an epoch write after the first record, and a
+``COMMIT`` write while 16 commit records wait.
 
 A C header with these offsets and fields is in ``sw/szp_regs.h``.
 
@@ -1352,7 +1368,7 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``COMMIT``
      - WO
      -
-     - Any value commits
+     - Any value commits. Answered SLVERR while 16 commit records wait
    * - 0x100
      - ``STAGE_TABLE``
      - RW
