@@ -15,6 +15,7 @@ rtl/sva/szp_static_chk.sv
 rtl/sva/szp_rate_chk.sv
 rtl/sva/szp_config_chk.sv
 rtl/sva/szp_audit_chk.sv
+rtl/sva/szp_audit_fifo_chk.sv
 rtl/sva/szp_order_table_chk.sv
 rtl/sva/szp_exec_chk.sv
 rtl/sva/szp_cuckoo_core_chk.sv

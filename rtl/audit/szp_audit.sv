@@ -30,9 +30,11 @@ module szp_audit
     output logic                      m_aud_tlast
 );
 
-  localparam int unsigned BANK_DEPTH = 64;
-  localparam int unsigned FIFO_COUNT_W = $clog2(2 * BANK_DEPTH + 1);
+  localparam int unsigned BANK_DEPTH = 56;
+  localparam int unsigned COMMIT_DEPTH = 16;
   localparam int unsigned HIGH_WATER = 80;
+  localparam int unsigned COMMIT_W = TIMESTAMP_W + EPOCH_FIELD_W + 32 + 32;
+  localparam logic [AUDIT_RECORD_W-1:0] COMMIT_FILL = AUDIT_RECORD_W'({AUDIT_COMMIT, COMMIT_W'(0)});
   localparam int unsigned CARRY_DEPTH = 16;
   localparam int unsigned CARRY_ADDR_W = $clog2(CARRY_DEPTH);
   localparam int unsigned STAGE_AUDIT = STAGE_HANDOFF;
@@ -69,20 +71,10 @@ module szp_audit
   logic       [                     7:0]                     lane_kind;
   audit_rec_t                                                exe_audit;
   audit_rec_t                                                ord_audit;
-  audit_rec_t                                                commit_audit;
+  logic       [            COMMIT_W-1:0]                     commit_fields;
 
-  logic                                                      commit_pending;
-  logic       [         TIMESTAMP_W-1:0]                     commit_time;
-  logic       [                    31:0]                     commit_cycle;
-  logic       [       EPOCH_FIELD_W-1:0]                     commit_epoch;
-  logic                                                      commit_place;
-
-  logic       [                    31:0]                     audit_sequence;
   logic       [                     1:0]                     record_count;
   audit_rec_t [                     1:0]                     record;
-  logic       [                     1:0]                     push_count;
-  logic       [                     1:0][AUDIT_RECORD_W-1:0] push_record;
-  logic       [        FIFO_COUNT_W-1:0]                     fifo_count;
 
   // Count cycles for the slot number and the carry address
   always_ff @(posedge clk) begin
@@ -198,87 +190,42 @@ module szp_audit
     ord_audit.quantity = lane_rec.quantity;
   end
 
-  // Hold a commit until a cycle leaves room for its record
-  assign commit_place = commit_pending && !(exe_flagged && order_lane);
+  // Take the commit record's fields in the write cycle, the sequence left to the FIFO
+  assign commit_fields = {cycle, 32'd0, committed_epoch + 1'b1, ptp_time};
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      commit_pending <= 1'b0;
-    end else if (commit) begin
-      commit_pending <= 1'b1;
-    end else if (commit_place) begin
-      commit_pending <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (commit) begin
-      commit_time  <= ptp_time;
-      commit_cycle <= cycle;
-      commit_epoch <= committed_epoch + 1'b1;
-    end
-  end
-
-  always_comb begin
-    commit_audit = '0;
-    commit_audit.timestamp = commit_time;
-    commit_audit.epoch = commit_epoch;
-    commit_audit.slot = commit_cycle;
-    commit_audit.kind = AUDIT_COMMIT;
-  end
-
-  assign commit_hold = commit_pending || audit_hold;
-
-  // Pack the cycle's records in stream order and number them
+  // Pack the slot's records in stream order; the FIFO numbers them as they leave
   always_comb begin
     if (exe_flagged) record[0] = exe_audit;
-    else if (order_lane) record[0] = ord_audit;
-    else record[0] = commit_audit;
-    if (exe_flagged && order_lane) record[1] = ord_audit;
-    else record[1] = commit_audit;
-    record[0].audit_sequence = audit_sequence;
-    record[1].audit_sequence = audit_sequence + 1'b1;
-    record_count = 2'(exe_flagged) + 2'(order_lane) + 2'(commit_place);
+    else record[0] = ord_audit;
+    record[1] = ord_audit;
+    record_count = 2'(exe_flagged) + 2'(order_lane);
   end
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      audit_sequence <= '0;
-      push_count <= '0;
-    end else begin
-      audit_sequence <= audit_sequence + 32'(record_count);
-      push_count <= record_count;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    push_record <= record;
-  end
-
-  // Two banks, read out two records a beat
+  // Slot records in two banks, commit records in their own queue
   szp_audit_fifo #(
-      .BANK_DEPTH(BANK_DEPTH)
+      .RECORD_W    (AUDIT_RECORD_W),
+      .BANK_DEPTH  (BANK_DEPTH),
+      .COMMIT_DEPTH(COMMIT_DEPTH),
+      .HIGH_WATER  (HIGH_WATER),
+      .COMMIT_W    (COMMIT_W),
+      .COMMIT_FILL (COMMIT_FILL),
+      .SEQUENCE_LSB(TIMESTAMP_W + EPOCH_FIELD_W),
+      .SEQUENCE_W  (32)
   ) u_fifo (
-      .clk         (clk),
-      .rst         (rst),
-      .push_count  (push_count),
-      .push_record (push_record),
-      .count       (fifo_count),
-      .m_aud_tvalid(m_aud_tvalid),
-      .m_aud_tready(m_aud_tready),
-      .m_aud_tdata (m_aud_tdata),
-      .m_aud_tkeep (m_aud_tkeep),
-      .m_aud_tlast (m_aud_tlast)
+      .clk          (clk),
+      .rst          (rst),
+      .record_count (record_count),
+      .record       (record),
+      .commit       (commit),
+      .commit_fields(commit_fields),
+      .hold         (audit_hold),
+      .commit_full  (commit_hold),
+      .m_aud_tvalid (m_aud_tvalid),
+      .m_aud_tready (m_aud_tready),
+      .m_aud_tdata  (m_aud_tdata),
+      .m_aud_tkeep  (m_aud_tkeep),
+      .m_aud_tlast  (m_aud_tlast)
   );
-
-  // Stop ingress while records in flight could overflow the FIFO
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      audit_hold <= 1'b0;
-    end else begin
-      audit_hold <= 32'(fifo_count) + 32'(push_count) >= HIGH_WATER;
-    end
-  end
 
   // Per-account counters
   assign ord_counted = handoff.valid && !handoff.rec.flags[FLAG_GATE_CANCEL];

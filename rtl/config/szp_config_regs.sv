@@ -132,8 +132,7 @@ module szp_config_regs
 
   // Accept a write when address and data are both present and the response slot is free
   assign axil.awready = !rst && !busy && axil.awvalid && axil.wvalid
-      && (!axil.bvalid || axil.bready)
-      && !(commit_hold && word_of(axil.awaddr) == word_of(REG_COMMIT));
+      && (!axil.bvalid || axil.bready);
   assign axil.wready = axil.awready;
   assign axil.arready = !rst && !busy && axil.arvalid && (!axil.rvalid || axil.rready);
   assign write_fire = axil.awready;
@@ -178,7 +177,7 @@ module szp_config_regs
         word_of(REG_SCRATCH): write_scratch = 1'b1;
         word_of(REG_EPOCH_LOW): write_epoch_low = !record_seen && !record_done;
         word_of(REG_EPOCH_HIGH): write_epoch_high = !record_seen && !record_done;
-        word_of(REG_COMMIT): write_commit = 1'b1;
+        word_of(REG_COMMIT): write_commit = !commit_hold;
         word_of(REG_STAGE_TABLE): write_stage_table = !stage_busy;
         word_of(REG_STAGE_INDEX): write_stage_index = !stage_busy;
         word_of(

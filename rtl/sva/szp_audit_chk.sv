@@ -13,7 +13,7 @@ module szp_audit_chk
     input logic                      decision_valid,
     input logic                      cancel_valid,
     input logic                      commit,
-    input logic                      commit_pending,
+    input logic                      commit_hold,
     input logic [               1:0] record_count
 );
 
@@ -39,9 +39,9 @@ module szp_audit_chk
   assert property (@(posedge clk) disable iff (rst) !(decision_valid && cancel_valid))
   else $error("szp_audit_chk: gate cancel in the cycle of a decision");
 
-  // Check commits wait for the previous commit record
-  assert property (@(posedge clk) disable iff (rst) commit |-> !commit_pending)
-  else $error("szp_audit_chk: commit while a commit record waits");
+  // Check commits come only while a commit record can wait
+  assert property (@(posedge clk) disable iff (rst) commit |-> !commit_hold)
+  else $error("szp_audit_chk: commit while 16 commit records wait");
 
   assert property (@(posedge clk) disable iff (rst) record_count <= 2'd2)
   else $error("szp_audit_chk: %0d records in one cycle", record_count);
@@ -59,6 +59,6 @@ bind szp_audit szp_audit_chk u_audit_chk (
     .decision_valid(handoff.valid),
     .cancel_valid  (gate_cancel.valid),
     .commit        (commit),
-    .commit_pending(commit_pending),
+    .commit_hold   (commit_hold),
     .record_count  (record_count)
 );

@@ -15,4 +15,5 @@ rtl/sva/szp_ram_2r1w_checker.sv
 rtl/sva/szp_fifo_checker.sv
 rtl/sva/szp_common_bind.sv
 rtl/sva/szp_audit_chk.sv
+rtl/sva/szp_audit_fifo_chk.sv
 dv/unit/audit/tb_szp_audit.sv

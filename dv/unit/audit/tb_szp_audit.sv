@@ -10,6 +10,7 @@ module tb_szp_audit #(
   localparam int HISTORY = 64;
   localparam int COUNTERS = 13;
   localparam int HIGH_WATER = 80;
+  localparam int COMMIT_LIMIT = 16;
   localparam int DRAIN_LIMIT = 4000;
 
   typedef struct {
@@ -105,10 +106,12 @@ module tb_szp_audit #(
   response_t responses[$];
   logic [31:0] counts[NUM_ACCOUNTS][COUNTERS];
   logic [31:0] sequence_number;
-  bit commit_waiting;
-  logic [63:0] commit_time;
-  logic [31:0] commit_cycle;
-  logic [31:0] commit_epoch;
+  logic [511:0] unplaced[$];
+  int commits_waiting;
+  int commits_written;
+  int commits_refused;
+  int max_waiting;
+  int max_shared;
 
   int cycle;
   int errors;
@@ -181,14 +184,22 @@ module tb_szp_audit #(
     );
   endfunction
 
-  function automatic logic [511:0] commit_record();
+  function automatic logic [511:0] commit_record(input logic [63:0] timestamp,
+                                                 input logic [31:0] epoch_field,
+                                                 input logic [31:0] slot_field);
     logic [511:0] r;
     r = '0;
-    r[63:0] = commit_time;
-    r[95:64] = commit_epoch;
-    r[159:128] = commit_cycle;
+    r[63:0] = timestamp;
+    r[95:64] = epoch_field;
+    r[159:128] = slot_field;
     r[167:160] = AUDIT_COMMIT;
     return r;
+  endfunction
+
+  // Place every waiting commit after the records of the current slot
+  function automatic void place_commits();
+    if (unplaced.size() > max_shared) max_shared = unplaced.size();
+    while (unplaced.size() != 0) expect_record(unplaced.pop_front());
   endfunction
 
   // Append a record with the next audit sequence number
@@ -255,7 +266,8 @@ module tb_szp_audit #(
       hold_at[h]   = 1'b0;
     end
     sequence_number = '0;
-    commit_waiting  = 1'b0;
+    unplaced.delete();
+    commits_waiting = 0;
   endfunction
 
   task automatic idle_inputs();
@@ -311,7 +323,10 @@ module tb_szp_audit #(
       logic [511:0] seen;
       seen = m_aud_tdata[n*512+:512];
       records_seen++;
-      if (seen[167:160] == AUDIT_COMMIT) commits_seen++;
+      if (seen[167:160] == AUDIT_COMMIT) begin
+        commits_seen++;
+        commits_waiting--;
+      end
       if (expected.size() == 0) begin
         $display("ERROR cycle %0d: unexpected audit record, sequence %0d kind %0d", cycle,
                  seen[127:96], seen[167:160]);
@@ -522,13 +537,9 @@ module tb_szp_audit #(
         records++;
       end
       slot_used[w] = 1'b0;
-      if (commit_waiting && records < 2) begin
-        expect_record(commit_record());
-        commit_waiting = 1'b0;
-      end
-    end else if (commit_waiting) begin
-      expect_record(commit_record());
-      commit_waiting = 1'b0;
+      if (records < 2) place_commits();
+    end else begin
+      place_commits();
     end
   endtask
 
@@ -539,17 +550,22 @@ module tb_szp_audit #(
 
     m_aud_tready = chance(knobs.ready);
     #1;
+
+    // The unit refuses commits exactly while 16 commit records wait
+    if (!rst && commit_hold !== (commits_waiting >= COMMIT_LIMIT)) begin
+      $display("ERROR cycle %0d: commit_hold %b with %0d commit records waiting", cycle, commit_hold,
+               commits_waiting);
+      errors++;
+    end
+    if (commits_waiting > max_waiting) max_waiting = commits_waiting;
     if (m_aud_tvalid && m_aud_tready) check_beat();
     if (readback.resp_valid) check_response();
 
-    // Commits are offered only while the unit does not hold them
+    // Commits are written whatever the audit hold does, and refused at the limit
     commit = 1'b0;
-    if (traffic && !commit_hold && chance(knobs.commit)) begin
-      if (commit_waiting) begin
-        $display("ERROR cycle %0d: commit_hold low while a commit record waits", cycle);
-        errors++;
-      end
-      commit = 1'b1;
+    if (traffic && chance(knobs.commit)) begin
+      if (commit_hold) commits_refused++;
+      else commit = 1'b1;
     end
 
     ptp_time = ptp_time + 64'($urandom_range(0, 5));
@@ -561,12 +577,11 @@ module tb_szp_audit #(
     drive_late_stages();
     generate_slot(knobs, traffic);
 
-    // The commit record is due from the next cycle
+    // The commit record can be placed from the next cycle
     if (commit) begin
-      commit_waiting = 1'b1;
-      commit_time = ptp_time;
-      commit_cycle = 32'(cycle);
-      commit_epoch = committed_epoch + 1;
+      unplaced.push_back(commit_record(ptp_time, committed_epoch + 1, 32'(cycle)));
+      commits_waiting++;
+      commits_written++;
     end
 
     @(posedge clk);
@@ -597,7 +612,7 @@ module tb_szp_audit #(
     quiet = '{default: 0};
     quiet.ready = 100;
     n = 0;
-    while ((expected.size() != 0 || responses.size() != 0 || commit_waiting || m_aud_tvalid)
+    while ((expected.size() != 0 || responses.size() != 0 || unplaced.size() != 0 || m_aud_tvalid)
            && n < DRAIN_LIMIT) begin
       step(quiet, 1'b0);
       n++;
@@ -644,6 +659,10 @@ module tb_szp_audit #(
     clears_seen = 0;
     hold_cycles = 0;
     max_backlog = 0;
+    commits_written = 0;
+    commits_refused = 0;
+    max_waiting = 0;
+    max_shared = 0;
     ptp_time = random64();
     epoch = $urandom();
     committed_epoch = $urandom();
@@ -693,6 +712,41 @@ module tb_szp_audit #(
         flood.ready = 30;
         run(2000, flood);
         drain();
+      end
+      "audit_commit_queue": begin
+        knobs_t stall;
+        int written;
+        stall = '{
+            ord: 100,
+            exe: 100,
+            flag: 60,
+            rb: 0,
+            clear: 0,
+            cancel: 50,
+            commit: 100,
+            ready: 0
+        };
+        $display("[%0t] a commit offered every cycle with m_aud_tready low", $time);
+        written = commits_written;
+        run(400, stall);
+        if (hold_cycles == 0 || commits_written - written != COMMIT_LIMIT || !commit_hold
+            || commits_refused == 0) begin
+          $display("ERROR %0d commits taken while stalled, %0d refused, hold for %0d cycles",
+                   commits_written - written, commits_refused, hold_cycles);
+          errors++;
+        end
+        $display("[%0t] commits sharing slots while the sink toggles", $time);
+        stall.flag = 90;
+        stall.commit = 40;
+        for (int burst = 0; burst < 30; burst++) begin
+          stall.ready = (burst % 3 == 0) ? 0 : 60;
+          run($urandom_range(20, 150), stall);
+        end
+        drain();
+        if (max_shared < 2) begin
+          $display("ERROR no two commits were placed after the same slot");
+          errors++;
+        end
       end
       "audit_full_rate": begin
         knobs_t flood;
@@ -778,8 +832,10 @@ module tb_szp_audit #(
         "[%0t] %0d records in %0d beats (%0d pairs), %0d commits, %0d counter reads, %0d clears, %0d held cycles, backlog %0d",
         $time, records_seen, beats_seen, pairs_seen, commits_seen, responses_seen, clears_seen,
         hold_cycles, max_backlog);
+    $display("[%0t] commits: %0d written, %0d refused, at most %0d waiting, at most %0d after one slot",
+             $time, commits_written, commits_refused, max_waiting, max_shared);
     if (records_seen == 0 || responses_seen == 0 && test_name != "audit_hold"
-        && test_name != "audit_full_rate") begin
+        && test_name != "audit_full_rate" && test_name != "audit_commit_queue") begin
       $display("ERROR nothing was checked");
       errors++;
     end

@@ -569,7 +569,7 @@ module tb_config #(
     end
 
     if (axil.awvalid && axil.wvalid && axil.awready && axil.awaddr == REG_COMMIT
-        && axil.wstrb == 4'hF) begin
+        && axil.wstrb == 4'hF && !commit_hold) begin
       commit_cycles.push_back(cycle);
     end
     if (axil.awvalid && axil.wvalid && axil.awready && axil.wstrb == 4'hF && !any_record
@@ -588,7 +588,7 @@ module tb_config #(
     end
 
     if (!rst && commit_pulse !== (axil.awvalid && axil.wvalid && axil.awready
-        && axil.awaddr == REG_COMMIT && axil.wstrb == 4'hF)) begin
+        && axil.awaddr == REG_COMMIT && axil.wstrb == 4'hF && !commit_hold)) begin
       $display("ERROR cycle %0d: commit output %b", cycle, commit_pulse);
       errors++;
     end
@@ -1019,34 +1019,43 @@ module tb_config #(
     fast = 1'b0;
   endtask
 
-  // A commit write waits while the audit unit holds commits; other writes go ahead
-  task automatic test_commit_hold();
+  // A commit write is taken in the cycle it is presented, and refused at the commit record limit
+  task automatic test_commit_limit();
     int handshake;
-    int released;
+    int presented;
     int commits_before;
-    $display("[%0t] commit writes held by the audit unit", $time);
-    for (int trial = 0; trial < 8; trial++) begin
-      commit_hold = 1'b1;
+    logic [1:0] response;
+    logic [EPOCH_W-1:0] epoch_before;
+    $display("[%0t] commit writes at and below the commit record limit", $time);
+    fast = 1'b1;
+    for (int trial = 0; trial < 16; trial++) begin
+      commit_hold = trial % 2 == 0;
       write_expect(REG_SCRATCH, $urandom(), OKAY);
+      wait_cycles($urandom_range(0, 3));
       commits_before = commit_cycles.size();
-      fork
-        commit(handshake);
-      join_none
-      wait_cycles($urandom_range(5, 40));
-      if (commit_cycles.size() != commits_before) begin
-        $display("ERROR commit accepted while held");
+      epoch_before = committed_at(cycle);
+      presented = cycle;
+      axi_write(REG_COMMIT, $urandom(), 4'hF, response, handshake);
+      if (handshake != presented) begin
+        $display("ERROR commit presented at %0d accepted at %0d", presented, handshake);
+        errors++;
+      end
+      if (commit_hold) begin
+        if (response !== SLVERR || commit_cycles.size() != commits_before
+            || committed_at(cycle) != epoch_before) begin
+          $display("ERROR commit at the limit answered %b and counted %0d", response,
+                   commit_cycles.size() - commits_before);
+          errors++;
+        end
+      end else if (response !== OKAY || commit_cycles.size() != commits_before + 1) begin
+        $display("ERROR commit below the limit answered %b", response);
         errors++;
       end
       commit_hold = 1'b0;
-      released = cycle;
-      wait fork;
-      if (handshake < released) begin
-        $display("ERROR commit at %0d before the hold ended at %0d", handshake, released);
-        errors++;
-      end
       checks++;
       wait_cycles(int'(COMMIT_DELAY + STAGING_HOLD));
     end
+    fast = 1'b0;
   endtask
 
   // Tick constants that do not agree are refused and not written
@@ -1478,7 +1487,7 @@ module tb_config #(
     test_commit_offsets();
     test_hold();
     test_hold_sweep();
-    test_commit_hold();
+    test_commit_limit();
     test_commands();
     test_interrupt();
     test_random(int'(operations));
