@@ -73,7 +73,6 @@ module szp_rate_account
 
   logic previous_accept;
   logic from_writeback_next;
-  logic from_writeback;
   setting_t source_message_setting;
   setting_t source_order_setting;
   logic [REFILL_W-1:0] source_message_refill;
@@ -221,9 +220,16 @@ module szp_rate_account
     end
   end
 
+  // Choose the starting level before the stage 9 register. The written-back row
+  // would otherwise reach the stage 9 adders through a wide select.
   always_ff @(posedge clk) begin
-    if (rst) from_writeback <= 1'b0;
-    else from_writeback <= from_writeback_next;
+    if (from_writeback_next) begin
+      held_message_level <= post_q[previous_accept][accept].message.level;
+      held_order_level   <= post_q[previous_accept][accept].order.level;
+    end else begin
+      held_message_level <= stage_next[LAST_STAGE-2].held.message.level;
+      held_order_level   <= stage_next[LAST_STAGE-2].held.order.level;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -254,10 +260,6 @@ module szp_rate_account
   // Stage 9: step from the held row and from both rows of the slot just ahead
   assign previous_post[0] = post_q[previous_accept][0];
   assign previous_post[1] = post_q[previous_accept][1];
-  assign held_message_level = from_writeback ? writeback_data.message.level
-      : stage_q[LAST_STAGE-1].held.message.level;
-  assign held_order_level = from_writeback ? writeback_data.order.level
-      : stage_q[LAST_STAGE-1].held.order.level;
 
   always_comb begin
     held_message_step = bucket_step(held_message_level, stage_q[LAST_STAGE-1].message_setting.burst,
