@@ -781,21 +781,38 @@ hand-off presents the finished decision. The execution report of the slot
 travels from S to S+11 in a 16-entry carry RAM, addressed by the cycle count
 like the decision's own carry, together with any counter readback of the
 slot. The anomaly flags, the epoch and ``ptp_time`` are registered at L. At
-S+11 the unit forms up to two records, the report first, numbers them and
-registers them into the audit FIFO in the next cycle.
+S+11 the unit forms up to two records, the report first, and registers them
+into the audit FIFO in the next cycle.
 
-The FIFO is two ``szp_fifo`` banks of 64 records. Record k of the stream goes
-to bank k mod 2, so two records a cycle need one write port per bank, and the
-output register takes the heads of both banks in stream order. A commit waits
-in a single register until a cycle in which the slot leaves room. The unit
-holds further commit writes at the slave while one waits, so no queue is
-needed.
+The FIFO keeps the records of slots and the commit records apart. The records
+of slots go to two ``szp_fifo`` banks of 56 records. Record k of them goes to
+bank k mod 2, so two records a cycle need one write port per bank. A commit
+record goes to a queue of 16 entries beside the banks, one cycle after its
+write, and waits there unplaced until a cycle whose slot forms at most one
+record. That cycle places every unplaced commit at once, and each entry then
+counts the slot records still ahead of it, that slot's records included, down
+to zero as they leave the banks. Several commits can therefore share one slot,
+and none needs a write port of the banks. The output register takes the next
+one or two records in stream order. A commit at the head of the queue is next
+when no slot record is ahead of it, otherwise the head of the banks is next. The FIFO writes ``audit_sequence`` as a record enters the output
+register, so the slot records and the commit records are numbered in the order
+in which they leave.
 
-The high-water hold is registered from the FIFO count plus the records being
-written. Once it rises, records assembled in the next 16 cycles can still
-arrive (slot at most T+4, assembly at L+1, push one cycle later), which is at
-most 32 records. Raising the hold at 80 leaves 48 free places, so the bound has
-a margin of 16.
+A counter of waiting commit records rises with each commit write and falls
+with each accepted beat by the commit records it carries. At 16 the FIFO raises
+``commit_hold``, and ``szp_config_regs`` answers the next ``COMMIT`` write with
+SLVERR without asserting the commit. The queue holds every waiting commit that
+has not reached the output register, so it never overflows.
+
+The high-water hold is registered from the records in the banks, the records
+being written into them and the records formed at S+11 in the same cycle. When
+it rises in cycle h, the decision of cycle h-2 was below 80 and counted every
+record written up to cycle h-1, so the banks hold at most 79. Records still to
+come belong to slots up to h+3 (slot at most T+4 with T at most h-1), whose
+records form at most at h+14 and are written at most at h+15. From h to h+15
+that is 16 cycles of at most two records, so the banks hold at most 111 of
+their 112 places. Gate cancels take their slot in the cycle they start and
+start only while the hold is low, which adds nothing.
 
 The counters live in two tables of ``NUM_ACCOUNTS`` rows. The order-lane table
 (``szp_ram_1r1w``, 416 bits) holds the ten order counters and a snapshot of

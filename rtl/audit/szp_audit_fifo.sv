@@ -34,18 +34,17 @@ module szp_audit_fifo #(
 
   localparam int unsigned BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
   localparam int unsigned FIFO_COUNT_W = $clog2(2 * BANK_DEPTH + 5);
-  // Positions count records of slots; they must tell apart every record still in the unit
-  localparam int unsigned POSITION_W = $clog2(2 * BANK_DEPTH + 5) + 1;
   localparam int unsigned QUEUE_ADDR_W = (COMMIT_DEPTH > 1) ? $clog2(COMMIT_DEPTH) : 1;
   localparam logic [QUEUE_ADDR_W-1:0] QUEUE_LAST = QUEUE_ADDR_W'(COMMIT_DEPTH - 1);
 
-  typedef logic [POSITION_W-1:0] position_t;
+  typedef logic [FIFO_COUNT_W-1:0] ahead_t;
   typedef logic [QUEUE_ADDR_W-1:0] queue_addr_t;
 
   // Slot records on their way into the banks
   logic      [       1:0]                     push_count;
   logic      [       1:0][      RECORD_W-1:0] push_record;
-  position_t                                  formed;
+  ahead_t                                     slots_held;
+  ahead_t                                     slots_held_next;
 
   // Banks
   logic                                       write_bank;
@@ -67,19 +66,17 @@ module szp_audit_fifo #(
   logic                                       commit_staged;
   logic      [  COMMIT_W-1:0]                 commit_staged_fields;
   logic      [  COMMIT_W-1:0]                 entry_fields            [COMMIT_DEPTH];
-  position_t                                  entry_position          [COMMIT_DEPTH];
+  ahead_t                                     entry_ahead             [COMMIT_DEPTH];
   logic      [COMMIT_DEPTH-1:0]               entry_valid;
   logic      [COMMIT_DEPTH-1:0]               entry_placed;
   queue_addr_t                                queue_head;
   queue_addr_t                                queue_next;
   queue_addr_t                                queue_tail;
   logic                                       place;
-  position_t                                  place_position;
   logic      [ WAITING_W-1:0]                 waiting;
   logic      [ WAITING_W-1:0]                 waiting_next;
 
   // Beat assembly
-  position_t                                  popped;
   logic      [SEQUENCE_W-1:0]                 out_sequence;
   logic                                       beat_load;
   logic                                       slot_head;
@@ -100,14 +97,16 @@ module szp_audit_fifo #(
   logic      [       1:0]                     beat_commits;
   logic      [       1:0][      RECORD_W-1:0] beat_record;
 
-  // Register the slot records for the banks and count them as they form
+  // Register the slot records for the banks, and count those not yet taken for a beat
+  assign slots_held_next = slots_held + FIFO_COUNT_W'(record_count) - FIFO_COUNT_W'(slot_pops);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       push_count <= '0;
-      formed     <= '0;
+      slots_held <= '0;
     end else begin
       push_count <= record_count;
-      formed     <= formed + POSITION_W'(record_count);
+      slots_held <= slots_held_next;
     end
   end
 
@@ -173,9 +172,9 @@ module szp_audit_fifo #(
 
   // A cycle with at most one slot record places every commit still unplaced
   // after that slot's records. Several commits can share one slot, because the
-  // queue, not a FIFO write port, holds them.
+  // queue, not a FIFO write port, holds them. A placed commit counts the slot
+  // records still ahead of it down to zero.
   assign place = record_count != 2'd2;
-  assign place_position = formed + POSITION_W'(record_count);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -210,12 +209,10 @@ module szp_audit_fifo #(
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < COMMIT_DEPTH; e++) begin
-      if (entry_valid[e] && !entry_placed[e] && place) entry_position[e] <= place_position;
+      if (entry_placed[e]) entry_ahead[e] <= entry_ahead[e] - FIFO_COUNT_W'(slot_pops);
+      else entry_ahead[e] <= slots_held_next;
     end
-    if (commit_staged) begin
-      entry_fields[queue_tail]   <= commit_staged_fields;
-      entry_position[queue_tail] <= place_position;
-    end
+    if (commit_staged) entry_fields[queue_tail] <= commit_staged_fields;
   end
 
   assign queue_next = (queue_head == QUEUE_LAST) ? '0 : queue_head + 1'b1;
@@ -237,16 +234,16 @@ module szp_audit_fifo #(
   end
 
   // Pick the next records in stream order. A commit is due once every slot
-  // record ahead of it has left the banks.
+  // record ahead of it has been taken.
   assign beat_load = !beat_valid || m_aud_tready;
   assign slot_head = !bank_empty[read_bank];
   assign slot_next = !bank_empty[!read_bank];
   assign commit_now = entry_valid[queue_head] && entry_placed[queue_head]
-      && entry_position[queue_head] == popped;
+      && entry_ahead[queue_head] == '0;
   assign commit_after = entry_valid[queue_head] && entry_placed[queue_head]
-      && entry_position[queue_head] == popped + 1'b1;
+      && entry_ahead[queue_head] == FIFO_COUNT_W'(1);
   assign second_commit_now = entry_valid[queue_next] && entry_placed[queue_next]
-      && entry_position[queue_next] == popped;
+      && entry_ahead[queue_next] == '0;
 
   always_comb begin
     first_valid = commit_now || slot_head;
@@ -293,14 +290,12 @@ module szp_audit_fifo #(
   always_ff @(posedge clk) begin
     if (rst) begin
       read_bank    <= 1'b0;
-      popped       <= '0;
       out_sequence <= '0;
       beat_valid   <= 1'b0;
       beat_pair    <= 1'b0;
       beat_commits <= '0;
     end else begin
       if (slot_pops == 2'd1) read_bank <= !read_bank;
-      popped <= popped + POSITION_W'(slot_pops);
       if (beat_load) begin
         beat_valid   <= first_valid;
         beat_pair    <= first_valid && second_valid;
