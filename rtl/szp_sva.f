@@ -17,6 +17,7 @@ rtl/sva/szp_rate_chk.sv
 rtl/sva/szp_config_chk.sv
 rtl/sva/szp_epoch_proof_chk.sv
 rtl/sva/szp_audit_chk.sv
+rtl/sva/szp_audit_fifo_chk.sv
 rtl/sva/szp_order_table_chk.sv
 rtl/sva/szp_exec_chk.sv
 rtl/sva/szp_cuckoo_core_chk.sv
