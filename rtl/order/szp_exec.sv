@@ -201,9 +201,29 @@ module szp_exec
 
   // Carry to L, settling the near request as its accept arrives
   always_comb begin
+    // Each step reads only some fields of the state
+    /* verilator lint_off UNUSEDSIGNAL */
+    order_state_t state;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [QTY_W-1:0] leaves;
+    logic [QTY_W-1:0] leaves_filled;
+
     next[9] = track(settle(ex[8], 8, accepts), order_write, exec_write);
     next[10] = track(settle(ex[9], 9, accepts), order_write, exec_write);
     next[10].position_full = lookup.exe_position_full;
+
+    // Compare the report's quantity with both terms a cycle early, on the copy that L will
+    // hold, so that no subtract or compare sits between the L register and the L outputs
+    state = derive(next[10].copy.order, next[10].copy.exec);
+    for (int t = 0; t < 2; t++) begin
+      leaves = leaves_of(next[10].copy.order.terms[t].quantity, state.filled, '0);
+      leaves_filled = leaves_of(next[10].copy.order.terms[t].quantity, state.filled,
+                                next[10].quantity);
+      next[10].exceeds_leaves[t] = next[10].quantity > leaves;
+      next[10].done_unfilled[t] = leaves == '0;
+      next[10].done_filled[t] = leaves_filled == '0;
+    end
+    next[10].filled_after = add_fill(state.filled, next[10].quantity);
   end
 
   // Advance the lane

@@ -38,12 +38,11 @@ module szp_exec_apply
     /* verilator lint_on UNUSEDSIGNAL */
     logic matched;
     logic live;
-    logic [QTY_W-1:0] fill;
+    logic filling;
     logic answers_replace;
     logic answers_cancel;
     logic term_after;
-    logic [QTY_W-1:0] leaves_before;
-    logic [QTY_W-1:0] leaves_after;
+    logic done;
     logic replace_after;
     logic cancel_after;
     logic closed;
@@ -54,16 +53,15 @@ module szp_exec_apply
     state = derive(order, ledger.copy.exec);
     matched = ledger.valid && ledger.matched && !ledger.reallocated;
     live = matched && state.live;
-    fill = (live && ledger.is_fill) ? ledger.quantity : '0;
+    filling = live && ledger.is_fill;
     answers_replace = live && (ledger.is_replaced || ledger.is_replace_rejected)
         && ledger.replace_pending;
     answers_cancel = live && ledger.is_cancel_rejected && ledger.cancel_pending;
     term_after = state.term_select ^ (answers_replace && ledger.is_replaced);
-    leaves_before = leaves_of(order.terms[state.term_select].quantity, state.filled, '0);
-    leaves_after = leaves_of(order.terms[term_after].quantity, state.filled, fill);
+    done = filling ? ledger.done_filled[term_after] : ledger.done_unfilled[term_after];
     replace_after = order.replace_request ^ state.replace_response ^ answers_replace;
     cancel_after = order.cancel_request ^ state.cancel_response ^ answers_cancel;
-    closed = live && (ledger.is_close || (leaves_after == '0 && !replace_after && !cancel_after));
+    closed = live && (ledger.is_close || (done && !replace_after && !cancel_after));
 
     row.written = 1'b1;
     row.generation = order.generation;
@@ -71,7 +69,7 @@ module szp_exec_apply
     row.replace_response = state.replace_response ^ answers_replace;
     row.cancel_response = state.cancel_response ^ answers_cancel;
     row.closed = closed;
-    row.filled = add_fill(state.filled, fill);
+    row.filled = filling ? ledger.filled_after : state.filled;
     row.reserve_seen = order.reserve_toggle;
     row.reserved = rec.row.reserved;
     row.reserved_qty = rec.row.reserved_qty;
@@ -95,7 +93,7 @@ module szp_exec_apply
       end else if (!live) begin
         if (ledger.is_fill) anomaly[ANOMALY_LATE_FILL] = 1'b1;
         else anomaly[ANOMALY_UNEXPECTED] = 1'b1;
-      end else if (ledger.is_fill && ledger.quantity > leaves_before) begin
+      end else if (ledger.is_fill && ledger.exceeds_leaves[state.term_select]) begin
         anomaly[ANOMALY_OVERFILL] = 1'b1;
       end else if ((ledger.is_replaced || ledger.is_replace_rejected) && !answers_replace) begin
         anomaly[ANOMALY_UNEXPECTED] = 1'b1;

@@ -8,8 +8,8 @@ module szp_order_commit
     // Each step reads only some fields of the records
     /* verilator lint_off UNUSEDSIGNAL */
     input ord_rec_t od[1:ORDER_LAST],
-    /* verilator lint_on UNUSEDSIGNAL */
     input exec_write_t exec_write,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic accept,
     input logic sweep_busy,
     input logic head_valid,
@@ -22,6 +22,27 @@ module szp_order_commit
     output logic [GEN_W-1:0] ctx_generation,
     output order_rec_t ctx_matched
 );
+  // Each step reads only some fields of the states
+  /* verilator lint_off UNUSEDSIGNAL */
+  order_state_t state_copy;
+  order_state_t state_report;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic report_hit;
+  logic term_select;
+  logic current;
+  logic reserve_seen;
+
+  // Take the report of the same slot. The handle compare and the signed prices are
+  // registered at stage 9, so that only the report's valid and row reach L's outputs.
+  always_comb begin
+    state_copy = derive(od[10].copy.order, od[10].copy.exec);
+    state_report = derive(od[10].copy.order, exec_write.row);
+    report_hit = exec_write.valid && od[10].exec_same;
+    term_select = report_hit ? state_report.term_select : state_copy.term_select;
+    current = report_hit ? state_report.current : state_copy.current;
+    reserve_seen = report_hit ? exec_write.row.reserve_seen : od[10].copy.exec.reserve_seen;
+  end
+
   // Write the order half
   always_comb begin
     // Each step reads only some fields of the record
@@ -29,17 +50,10 @@ module szp_order_commit
     ord_rec_t rec;
     /* verilator lint_on UNUSEDSIGNAL */
     order_half_t row;
-    exec_half_t exec;
-    // Each step reads only some fields of the record
-    /* verilator lint_off UNUSEDSIGNAL */
-    order_state_t state;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic request;
 
     rec = od[10];
     row = rec.copy.order;
-    exec = (exec_write.valid && exec_write.handle == rec.handle) ? exec_write.row : rec.copy.exec;
-    state = derive(rec.copy.order, exec);
     request = rec.valid && (rec.is_cancel || rec.is_replace) && rec.target;
 
     if (rec.is_new) begin
@@ -58,10 +72,10 @@ module szp_order_commit
     end else if (rec.is_cancel) begin
       row.cancel_request = !row.cancel_request;
     end else begin
-      row.terms[!state.term_select] = '{quantity: rec.quantity, magnitude: rec.magnitude};
-      row.negative[!state.term_select] = rec.negative;
+      row.terms[!term_select] = '{quantity: rec.quantity, magnitude: rec.magnitude};
+      row.negative[!term_select] = rec.negative;
       row.replace_request = !row.replace_request;
-      if (state.current) row.reserve_toggle = !exec.reserve_seen;
+      if (current) row.reserve_toggle = !reserve_seen;
       row.reserved = rec.reserved_after;
       row.reserved_qty = rec.reserved_qty_after;
     end
@@ -75,23 +89,14 @@ module szp_order_commit
 
   // Decided order at L and the live order it matched
   always_comb begin
-    order_half_t order;
-    exec_half_t exec;
-    // Each step reads only some fields of the record
+    // Each step reads only some fields of the row
     /* verilator lint_off UNUSEDSIGNAL */
-    order_state_t state;
+    order_half_t order;
     /* verilator lint_on UNUSEDSIGNAL */
     logic matched;
-    terms_t terms;
-    logic negative;
 
     order = od[10].copy.order;
-    exec = (exec_write.valid && exec_write.handle == od[10].handle) ? exec_write.row
-        : od[10].copy.exec;
-    state = derive(order, exec);
     matched = od[10].matched[{od[12].accepted, od[11].accepted}];
-    terms = order.terms[state.term_select];
-    negative = order.negative[state.term_select];
 
     ctx_handle = '0;
     ctx_generation = '0;
@@ -108,8 +113,8 @@ module szp_order_commit
       ctx_matched.session = SESSION_FIELD_W'(order.session);
       ctx_matched.side = order.sell ? SIDE_SELL : SIDE_BUY;
       ctx_matched.coid = order.coid;
-      ctx_matched.price = negative ? ~terms.magnitude + 1'b1 : terms.magnitude;
-      ctx_matched.quantity = terms.quantity;
+      ctx_matched.price = od[10].signed_price[term_select];
+      ctx_matched.quantity = order.terms[term_select].quantity;
       ctx_matched.account = order.account;
       ctx_matched.instrument = order.instrument;
       ctx_matched.handle = od[10].handle;

@@ -108,6 +108,12 @@ package szp_order_lane_pkg;
     logic alt_closed;
     logic [NOTIONAL_W-1:0] alt_prior;
     logic [QTY_W-1:0] alt_prior_qty;
+
+    // Quantities for L, by term
+    logic [1:0] exceeds_leaves;
+    logic [1:0] done_unfilled;
+    logic [1:0] done_filled;
+    logic [QTY_W-1:0] filled_after;
   } exe_rec_t;
 
   // Order lane record
@@ -147,6 +153,8 @@ package szp_order_lane_pkg;
     logic [QTY_W-1:0] filled;
     logic [7:0][31:0] products;
     logic [NOTIONAL_W-1:0] filled_notional;
+    logic [3:0] reserve_from;
+    after_e same_choice;
     logic risk_check;
     logic [NOTIONAL_W-1:0] reserve_delta;
     logic [QTY_W-1:0] qty_delta;
@@ -158,6 +166,10 @@ package szp_order_lane_pkg;
     logic depends;
     logic [3:0][REASON_W-1:0] reasons;
     logic accepted;
+
+    // Ready for L
+    logic exec_same;
+    logic [1:0][PRICE_W-1:0] signed_price;
   } ord_rec_t;
 
   // Track writes to the copied handle; a reallocation ends the match

@@ -48,7 +48,7 @@ module szp_order_reserve
     previous = state.reserved;
     previous_qty = state.reserved_qty;
     for (int j = 3; j >= 1; j--) begin
-      if (od[7].ahead[j] && !od[7].switched && xf[7+j].changed) begin
+      if (od[7].reserve_from[j]) begin
         previous = xf[7+j].row.reserved;
         previous_qty = xf[7+j].row.reserved_qty;
       end
@@ -62,7 +62,7 @@ module szp_order_reserve
     change_fresh = change_of(od[7].product, previous, '0);
 
     same = xf[7];
-    same_slot = od[7].ahead[0] && !od[7].switched && same.changed;
+    same_slot = od[7].reserve_from[0];
     new_notional = od[7].switched ? od[7].product : subtract_wide(od[7].product, filled_notional);
     change = change_previous;
     prior = previous;
@@ -70,11 +70,11 @@ module szp_order_reserve
     if (od[7].switched) begin
       change = change_fresh;
     end else if (same_slot) begin
-      prior = notional_after(same.choice, same.reserved_before, same.product_current,
+      prior = notional_after(od[7].same_choice, same.reserved_before, same.product_current,
                              same.product_pending);
-      prior_qty = quantity_after(same.choice, same.reserved_qty_before, same.leaves_current,
-                                 same.leaves_pending);
-      case (same.choice)
+      prior_qty = quantity_after(od[7].same_choice, same.reserved_qty_before,
+                                 same.leaves_current, same.leaves_pending);
+      case (od[7].same_choice)
         AFTER_CURRENT: change = change_current;
         AFTER_LARGER: begin
           change = at_least(same.product_current, same.product_pending) ? change_current :

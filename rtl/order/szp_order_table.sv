@@ -101,7 +101,7 @@ module szp_order_table
 
   // Decode the order record
   always_comb begin
-    entry = '{default: '0};
+    entry = '{default: '0, same_choice: AFTER_KEEP};
     entry.valid = slot.ord_valid && slot.ord_reason == REASON_NONE;
     entry.readback = slot.rb_valid && !slot.ord_valid
         && slot.rb_table == readback.TABLE_ORDER_STATE;
@@ -226,6 +226,14 @@ module szp_order_table
 
     rec = follow(od[6], 6, order_write, exec_write);
     rec.filled_notional = product_sum(od[6].products);
+
+    // Pick the report that sets the reservation a cycle early. A report's changed bit and
+    // choice do not move after its stage 5, so stage 7 starts from registers and only the
+    // reservation values cross from the execution lane in that stage.
+    for (int j = 0; j <= 3; j++) begin
+      rec.reserve_from[j] = od[6].ahead[j] && !rec.switched && xf[6+j].changed;
+    end
+    rec.same_choice = xf[6].choice;
     next[7] = rec;
   end
 
@@ -257,6 +265,13 @@ module szp_order_table
   // Stage 9 and L
   always_comb begin
     next[10] = follow(od[9], 9, order_write, exec_write);
+
+    // Compare with the report of the slot and sign both prices a cycle before L
+    next[10].exec_same = xf[9].handle == next[10].handle;
+    for (int t = 0; t < 2; t++) begin
+      next[10].signed_price[t] = next[10].copy.order.negative[t]
+          ? ~next[10].copy.order.terms[t].magnitude + 1'b1 : next[10].copy.order.terms[t].magnitude;
+    end
     next[11] = follow(od[10], 10, order_write, exec_write);
     next[11].accepted = od[10].valid && ledger.ord_accept;
     if (od[10].valid && od[10].is_new) begin
