@@ -232,10 +232,59 @@ execution write at L into ``free_valid``. The exposure unit's extra work is a
 2-to-1 multiplexer in front of each release term of its stage-8 sums, which are
 now formed for four combinations instead of one.
 
-The unit run of ``szp_order_table`` still fails on 311 endpoints. The execution
-write at L reaches ``ctx.matched`` (-458 ps) and ``order_write`` (-53 ps) in the
-same cycle, so both port budgets fall on that path. The forwarded execution
-records reach stage registers of the order lane with -327 ps.
+The order lane reads the report of its own slot at L only through the
+report's valid bit and row. The handle compare with that report and the signed
+price of both terms are registered at stage 9, so ``ctx.matched`` and
+``order_write`` meet a term select after the row arrives. At stage 6 the lane
+registers which report sets the reservation (the report of its own slot or one
+of the three ahead) and that report's reservation rule, because a report's
+changed bit and rule do not move after its stage 5. Stage 7 therefore starts
+from registers, and only the reservation values and products cross from the
+execution lane in that stage.
+
+The execution lane compares the report's quantity with both terms at stage 9,
+on the copy that L will hold. It registers whether the fill exceeds the
+quantity left, whether each term is done with and without the fill, and the
+cumulative fill after it. At L the lane selects among these by the term in
+force after the report, so no subtract or compare lies between the L register
+and ``free_valid``, the execution write or the anomaly flags. The anomaly flags
+feed the configuration unit's anomaly counter and interrupt in the same cycle,
+which is the path of the whole-block run that left the execution lane late.
+
+The units were run with ``make synth-unit-small UNIT=<module>`` (small build,
+slow corner, every port given a quarter of the period, after
+``repair_design``, before placement). Slack is in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and path
+     - Before
+     - After
+   * - ``szp_order_table``, execution write to ``ctx.matched``
+     - -381.9
+     - not run
+   * - ``szp_order_table``, forwarded report to the stage-7 registers
+     - -282.0
+     - not run
+   * - ``szp_order_table``, execution write to ``order_write``
+     - -130.8
+     - not run
+   * - ``szp_order_table``, failing endpoints
+     - 405
+     - not run
+   * - ``szp_exec``, L stage into ``free_valid``
+     - 16
+     - not finished
+
+The before figures of ``szp_order_table`` come from a run on the tree before
+these changes. An earlier mapping of the same design gave -458 ps with 311
+failing endpoints, so the spread between mappings is about 80 ps. The
+``szp_exec`` figure before is the earlier run described above. A run of
+``szp_order_table`` took 73 minutes on a loaded machine and was not repeated
+after the changes, and the run of ``szp_exec`` after them did not finish in
+time. No figure after these changes has been measured, and the whole block has
+not been synthesized with them.
 
 Exposure
 --------
