@@ -275,16 +275,20 @@ slow corner, every port given a quarter of the period, after
      - not run
    * - ``szp_exec``, L stage into ``free_valid``
      - 16
-     - not finished
+     - over 672 (not among the worst paths)
+   * - ``szp_exec``, ``order_write`` to the stage-9 compare registers
+     - 
+     - -70.2 (4 failing endpoints)
 
 The before figures of ``szp_order_table`` come from a run on the tree before
 these changes. An earlier mapping of the same design gave -458 ps with 311
 failing endpoints, so the spread between mappings is about 80 ps. The
-``szp_exec`` figure before is the earlier run described above. A run of
-``szp_order_table`` took 73 minutes on a loaded machine and was not repeated
-after the changes, and the run of ``szp_exec`` after them did not finish in
-time. No figure after these changes has been measured, and the whole block has
-not been synthesized with them.
+``szp_exec`` figure before is the earlier run described above. After the
+changes ``szp_exec`` has +51.8 ps as mapped and -70.2 ps after buffering with 4
+failing endpoints, because the order lane's write at L now reaches the stage-9
+compares through the copy's snoop. A run of ``szp_order_table`` took 73
+minutes on a loaded machine and was not repeated after the changes, and the
+whole block has not been synthesized with them.
 
 Exposure
 --------
