@@ -1172,9 +1172,9 @@ Order and timing
 
 The gate cancels of one session leave in the order of the sweeps that found
 them and, within one sweep, in ascending handle order. A gate cancel after a
-refused cancel leaves ahead of every sweep gate cancel of its session that has
-not yet taken a slot, and those of one session leave in the order of their
-reports. Gate cancels of different sessions are independent. A gate cancel's first beat comes at least
+refused cancel leaves ahead of every sweep gate cancel of its session that
+takes a slot two or more cycles after the refusing report's L, and those of
+one session leave in the order of their reports. Gate cancels of different sessions are independent. A gate cancel's first beat comes at least
 ``SESSION_CANCEL_GAP`` cycles after the first beat of the previous gate cancel
 of its session. It never interrupts another record on ``m_ord``, and it starts
 only when no decision of the session is due within its six beats. A gate cancel

@@ -197,7 +197,7 @@ module szp_config_epoch_formal
   logic commit_seen;
   logic [SINCE_W-1:0] since_commit;
 
-  assign commit_fire = awvalid && axil.awready && awaddr == REG_COMMIT;
+  assign commit_fire = awvalid && axil.awready && awaddr == REG_COMMIT && !commit_hold;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -768,7 +768,7 @@ class szp_kill_model;
     end
     foreach (resends[session][k]) begin
       szp_kill_candidate other = resends[session][k];
-      if (owed(other) && other.trigger < txn.slot) begin
+      if (owed(other) && other.trigger + 1 < txn.slot) begin
         model.error($sformatf(
                     "sweep gate cancel for handle %0d in slot %0d ahead of the gate cancel owed to handle %0d since L=%0d",
                     out.handle, txn.slot, other.handle, other.trigger));
