@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any RTL was written by reviewers who had no part
 in it. They worked concrete cases through it and reported the faults below,
 each with the case that fails. A second review of the revised plan added the
-cases marked R. The table gives the fix, or the reason for none, and the test
+cases marked R, and a review of the changes to the kill, audit and lookup units
+made after the first release added the cases marked K. The table gives the fix, or the reason for none, and the test
 or run that covers the case. Tests named here are in ``dv/tests.list`` and run
 in ``make test``. Where a row says a test is not written, nothing covers the
 case yet.
@@ -118,3 +119,28 @@ case yet.
      - major
      - The summary is to be swept in 16 banks in parallel, 128 cycles for the large build.
      - ``kill_unit_sweep`` (65,536 handles, live orders on the highest), ``mass_cancel_spread`` (1,000 orders in high handles after about 64,000 orders, last gate cancel at Tk+1,670)
+   * - K-1
+     - An order had a client cancel pending when its gate cancel reached L, so it got none, and when the venue refused that cancel the order stayed open at the venue under the kill.
+     - critical
+     - A refused cancel or replace that leaves a live order with no cancel pending, under a kill in force that covers it, sends the order one further gate cancel, ahead of the session's sweep gate cancels that take a slot later.
+     - ``kill_unit_recancel``, ``kill_cancel_refused``, ``kill_cancel_refused_large``, ``kill_fill_after_cancel``
+   * - K-2
+     - A risk desk blocking a list of accounts during a long sweep had every account kill after the first refused with SLVERR.
+     - major
+     - Eight account kills wait for sweeps, which run one after another in write order. A write is refused only while eight wait, and ``KILL_STATUS`` bits 19:16 give the count.
+     - ``kill_unit_accounts``, ``kill_account_burst``, ``kill_account_burst_large``
+   * - K-3
+     - With ``m_aud`` stalled and the audit hold up, a ``COMMIT`` write waited, so a commit waited for the audit sink.
+     - major
+     - Up to 16 commit records wait in a queue of their own beside the audit banks, and the hold counts records of slots only. A ``COMMIT`` write while 16 wait is answered SLVERR and changes nothing.
+     - ``audit_commit_queue``, ``commit_audit_stall``
+   * - K-4
+     - With four sessions far apart in the summary, every other read went to the highest row asked for, so a session in the middle waited and its gate cancels missed the Tk+320+n*gap bound.
+     - major
+     - Reads alternate between the lowest row asked for and the next session in turn.
+     - ``kill_unit_spread``, ``random_kill_live_large``
+   * - K-5
+     - Keys chosen against the hash steered COID removals onto one slot RAM while inserts kept writing it, and the queue of parked removals could overflow.
+     - major
+     - A budget counts parked removals, inserts planned at S+10 to S+12 and the announced chain move. Inserts go to the stash, chain steps wait and, past the stash, a new COID is refused for capacity while the budget is full. The queue holds eight.
+     - ``lookup_collide_small`` (a known issue: its keys never fill the budget), ``lookup_random``, ``lookup_full_rate_large``

@@ -40,17 +40,17 @@ protocol models `doc/models.rst`. Software uses `sw/szp_regs.h`.
 
 - Framing per stream: beat count, `tkeep`, type, session and sequence checks, field checks, one reject per malformed record, and the 6-cycle completion spacing.
 - Slot issue with a fixed 20-cycle decision latency on every session.
-- Cuckoo hash tables for instruments, client order IDs and account-instrument pairs, with eviction engines, stashes and software instrument commands. COID deletes match key, handle and generation, with a keyed retry for late and repeated deletes. A new COID goes into the bucket with more free positions, and a chain move that meets an insert holds its location update until the next cycle without one.
+- Cuckoo hash tables for instruments, client order IDs and account-instrument pairs, with eviction engines, stashes and software instrument commands. COID deletes match key, handle and generation, with a keyed retry for late and repeated deletes. A new COID goes into the bucket with more free positions, and a chain move that meets an insert holds its location update until the next cycle without one. A budget of parked COID removals and planned inserts keeps the eight-entry removal queue from overflowing, whatever the keys.
 - Static checks: tick size by multiplicative inverse, maximum quantity, exact 96-bit notional, price collar by cross-multiplication, restricted, halted, missing and stale reference price.
 - Exposure per account and per account-instrument pair with check and reserve at one stage, forwarding across all sessions and four-outcome precompute. The sums and limit checks are carry-save trees, so no stage chains carry-propagate adds.
 - Order state with handles, generations, replace and cancel pending, fills, late, over- and unattributed fills. An execution report one to three slots behind a replace or cancel of its order carries both outcomes into the exposure checks, and L selects one. This holds for a gate cancel and a client replace or cancel of the same order in those slots, in either order.
 - Versioned limit tables with staged writes and an atomic commit on a record boundary, and readback of the ledgers, the order state and the counters.
 - Token buckets per session and per account for messages and orders, with settings in the versioned session and global limit entries, exact refill from a 256-cycle tick with no divider and a background refresh that keeps every account exact across the tick wrap.
-- Kill switch (global, per session, per account) and cancel on disconnect, with `KILLED` rejects from the Tk+8 boundary. An ownership summary split by lane is swept in 16 banks, and gate cancels travel in free slots and leave on `m_ord` every `SESSION_CANCEL_GAP` cycles in windows that no decision needs. A kill can be written while a sweep runs. Each session walks the summary on its own and the sessions share its 512-handle read, so one session's backlog of gate cancels does not stop another session's sweep. A session's `s_ord` is held from its sweep's first match until its own sweep has ended and its last waiting gate cancel has started.
+- Kill switch (global, per session, per account) and cancel on disconnect, with `KILLED` rejects from the Tk+8 boundary. An ownership summary split by lane is swept in 16 banks, and gate cancels travel in free slots and leave on `m_ord` every `SESSION_CANCEL_GAP` cycles in windows that no decision needs. A kill can be written while a sweep runs, and up to eight account kills wait for their sweeps, which run one after another. Each session walks the summary on its own, and the sessions share its 512-handle read, taking turns between the lowest row asked for and the next session in turn. When the venue refuses a cancel or a replace of an order that a kill in force covers, the gate sends the order a further gate cancel. A session's `s_ord` is held exactly while its `KILL_STATUS` bit 8+s reads 1.
 - Decision: the verdicts of S+9 are merged into a set of reject-code bits and a refusal bit for each accept combination, so each verdict port meets only a decode and an OR before its register, and L selects the set.
-- Audit stream: one 512-bit record for every decision, gate cancel, flagged execution report and commit, two records per 1,024-bit beat, with a high-water hold on `s_ord` and `s_exe` so that no record is lost.
+- Audit stream: one 512-bit record for every decision, gate cancel, flagged execution report and commit, two records per 1,024-bit beat, with a high-water hold on `s_ord` and `s_exe` so that no record is lost. Up to 16 commit records wait in their own queue beside the audit banks, so a `COMMIT` write never waits for `m_aud`.
 - Per-account counters in an order-lane and an execution-lane table, read and cleared through the readback path.
-- Formal proofs with SymbiYosys: the FIFO in its flop and RAM forms and the order handle free list, unbounded, and the two waived mutants proven equivalent (`doc/formal.rst`).
+- Formal proofs with SymbiYosys (`doc/formal.rst`): the FIFO in its flop and RAM forms, the order handle free list and the lookup free list unbounded, the epoch stamp and staging hold unbounded, the limit-version reads bounded to 20 cycles, exposure forwarding bounded to 15 cycles, and the two waived mutants proven equivalent. The exposure and epoch properties are also concurrent assertions in checkers bound into every top-level test.
 - RAM macro view: writes to the tiled one-read one-write arrays are registered and applied one cycle later from register copies that each drive at most 32 macros, with forwarding to a read of the same row, and the read multiplexer is an AND-OR tree of a registered one-hot bank select.
 
 ## Running
@@ -71,6 +71,9 @@ ccache, Python 3.
 | `make synth` | Yosys (one module per unit) and OpenSTA on ASAP7 at the slow corner with the RAM macros, timed as mapped and after OpenROAD's buffering before placement, outside CI |
 | `make synth-unit-small UNIT=szp_exposure` | The same for one unit with the build's parameters, every port given 25% of the period |
 | `make model` | The two Murphi models in `model/` with Debian's `rumur`, outside CI |
+| `make coverage` | `make test` with Verilator's line, branch and user coverage, then `scripts/coverage.py`: RTL line and branch figures per build and per unit, failing below 90 % in a build, on a cover point of `rtl/sva/szp_cover_*.sv` that no test hits, or on a missing figure. Exclusions and their reasons are in `dv/coverage_exclusions.txt` |
+| `make pnr UNIT=<module>` | The stock OpenROAD flow on one unit at the WC and BC corners with `syn/config.mk` and `syn/szp_pnr.sdc`, then `scripts/pnr_check.py`, which fails on an unrouted net, a router DRC violation, negative setup or hold slack, or a missing figure. Without `UNIT` it runs the units of `PNR_UNITS` in turn. Outside CI |
+| `make gate-sim UNIT=<module>` | Icarus Verilog on the unit's synthesized netlist with the ASAP7 cell models, from unknown values through reset, checking that every valid, ready and flag output is known for 32 cycles after reset. Outside CI |
 
 `make test` runs up to `JOBS` builds side by side with one compile job each,
 because one or two large C++ files of the testbench itself (its classes, or the
