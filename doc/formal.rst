@@ -59,17 +59,17 @@ Proofs
    * - ``exposure_forwarding``
      - ``szp_exposure`` with ``NUM_ACCOUNTS`` 2 and ``NUM_HANDLES`` 2, full
        ledger widths
-     - ``smtbmc`` with bitwuzla, bounded to 15 cycles (known issue)
-     - over 900 s
+     - ``smtbmc`` with bitwuzla, bounded to 15 cycles
+     - 197 s
    * - ``epoch_stamp``
      - ``szp_config``, two ``szp_framer`` and ``szp_issue`` with
        ``NUM_SESSIONS`` 2, ``NUM_ACCOUNTS`` 2, ``NUM_INSTRUMENTS`` 2
      - ``smtbmc`` with yices, k-induction of depth 8, unbounded
-     - 35 s
+     - 15 s
    * - ``epoch_reads``
      - the same, with the limit reads
      - ``smtbmc`` with bitwuzla, bounded to 20 cycles
-     - 337 s
+     - 251 s
    * - ``egress_queue_3``
      - ``szp_egress_queue`` with ``DEPTH`` 3
      - ``abc pdr``, unbounded, does not converge (known issue)
@@ -79,12 +79,10 @@ Proofs
      - ``abc pdr``, unbounded
      - 26 s
 
-The times of the first seven rows are from one run of ``make formal`` on a
-shared 8-core machine, 114 s in all, and they vary with the load (a run under
-heavy load took 157 s). The times of the new rows are from single runs of each
-proof at the lowest priority on the same machine at a load average of 28 to
-40, one proof to a core. A whole ``make formal`` with the new proofs has not
-been timed.
+The times are from one run of each proof on a shared 8-core machine at a load
+average of about 8, with ``make formal`` running two proofs side by side, and
+they vary with the load. The epoch proofs were run on their own after their
+harness was changed to count only the commits that the slave accepts.
 
 FIFO
 ~~~~
@@ -266,13 +264,10 @@ third cycle, so the first active slot reaches L in cycle 13, and the bound
 reaches records at L with one active slot ahead. That covers the report of the
 same slot, the slot one ahead in both outcomes and the one-cycle accept
 selection, but not the four accept combinations of the two slots ahead, the
-forwarding from three to ten slots ahead or a row written before the read. A
-run to 18 cycles checked cycle 14 after 4 minutes and did not finish cycle 15
-within its 900 s limit, because each cycle past 13 took from 40 s to several
-minutes in the solver on the loaded machine. The run bounded to 15 cycles then
-did not finish within 900 s either, most of it spent in elaboration at a load
-average of about 32, so it is a known issue in ``make formal`` until it is
-timed on a quieter machine. Those
+forwarding from three to ten slots ahead or a row written before the read. The run
+bounded to 15 cycles takes about 200 s. A run to 18 cycles did not finish
+cycle 15 within 900 s, because each cycle past 13 takes from 40 s to several
+minutes in the solver. Those
 distances are checked in simulation by ``szp_exposure_proof_chk`` only. The
 gross, the positions ledger and the verdicts are not proven, and the fill
 multiplier is replaced in the proof.

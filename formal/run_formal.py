@@ -33,8 +33,6 @@ PROOFS = [
 
 # Proofs that run and are reported but do not fail the target, each with its reason
 KNOWN_ISSUES = {
-    "exposure_forwarding": "the 15-cycle bound did not finish within 900 s at a load average of "
-                           "about 32; a deeper run had checked 15 cycles after 261 s of solving",
     "egress_queue_3": "abc pdr does not converge on the order, launch and count properties within "
                       "the limit, with DEPTH 3 or 2",
 }

@@ -115,20 +115,23 @@ Figures from the runs made for this release on an 8-core machine, except where a
 
 The list holds every missed target, failing test and weakness found.
 
-1. Mass cancel on one session misses its target: 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves, and the first cannot start before the sweep reaches the target's handles (Tk+62 in the small build, Tk+176 in the large build). Measured: the last gate cancel starts at Tk+6,056 and Tk+6,170. The target cannot be met at one gate cancel per `SESSION_CANCEL_GAP` on one session.
-2. Three large-build kill tests with the venue answering during kills fail and are known-issue tests in `make test`. `random_kill_live_large` misses the Tk+320+n*gap bound on global kills (248 misses, for example the 33rd gate cancel of session 0 in global kill #8 at Tk=84712 starts at Tk+550), and `s_ord[3]` took a beat at cycle 84051 while gate cancels of an account kill waited, a lapse of the hold whose cause was not found. `kill_live_venue_large` and `kill_account_live_large` meet the bound but fail because the testbench's allowance for the `s_ord` hold does not yet model the rule that a session's hold lasts until its own sweep has read its last block. The sessions share the summary's read port, so one session's matches can still slow another session's sweep, and the specification gives no bound on when a session's sweep reads its last block. `random_kill_mix_large`, a known issue of the previous release, now passes.
-3. The clock is not met. `make synth-small` (one module per unit, single-pass ABC mapping, slow corner, before placement) on the tree at the start of this release's timing work (after the exposure carry-save trees, the execution-lane slicing and the macro write staging, before the decision, positions-table, exposure row and subtract changes of this release) gives a worst slack of -26,943 ps as mapped with 27,055 failing endpoints, on unbuffered nets to macro pins, and -877 ps with 1,859 failing endpoints after OpenROAD's buffering before placement. After buffering the worst paths run from the positions table's free stage to the decision's ledger reason (-877 ps) and to the exposure order math (-245 ps), from the rate write-back to the decision (-390 ps), from the execution lane into the configuration unit's anomaly counter (-312 ps) and from the kill sweep to the summary's read address (-94 ps). This release reworked the decision's verdict merge (`szp_decision` +1,172 ps at unit level), the positions table's removal target and the kill sweep, but the whole block has not been synthesized again with them. Still failing at unit level: `szp_order_table` at -458 ps with 311 failing endpoints (the report at L into `ctx.matched`, -327 ps from the forwarded report into its stage registers, -53 ps into `order_write`), `szp_lookup` at -344 ps after buffering on the COID verdict into `lookup.ord_reason` and on the core's hash paths (-5,160 ps as mapped), and `szp_exec` at only +16 to +39 ps on its L-stage paths. The execution lane to anomaly counter path was not worked on. The exposure row register added in this release (about 2,100 flops) has not been timed. The large build has not been synthesized with the hierarchical flow.
-4. In the macro view the read address of a tiled RAM reaches every tile in the cycle it is presented, because registering it would add a cycle of read latency. Unbuffered it gives -6,326 ps at the macro pins of the 8,192 x 449 array, and placement must build its buffer tree. Writes of the one-port (`szp_ram_1rw`) tiled RAMs are not staged, so the large build's instrument limit table drives 240 tiles per version from its reader.
-5. The staged write registers of the macro wrappers are not reset, because the wrappers have no reset port. The write enable that feeds them is low during reset, so at most one row is written with undefined data at the first clock edge, and no table relies on RAM contents after reset. This departs from the house rule that control state is reset.
-6. The COID table's queue of parked removals holds four. Its depth was measured (one at most in `lookup_load_large`, two in `lookup_load_mid`), not proven, because keys chosen against the hash can steer writes onto one slot RAM.
-7. A `COMMIT` write waits while the audit hold is up or the previous commit's audit record has not been placed, so a stalled `m_aud` delays a commit.
-8. Only accepted gate cancels are audited. A gate cancel dropped at L (its order ended or had a cancel pending first) leaves no audit record.
-9. While a sweep is pending or running, kill releases are refused with SLVERR, and only one account kill can wait for a sweep, so a second account kill is refused until the first sweep starts.
-10. The execution-lane audit record carries the epoch in force at its ledger stage, because the slot carries no epoch for execution reports.
-11. The testbench places each gate cancel in the slot that its audit record names, because the specification leaves that slot free, and accepts that slot only if it belongs to the gate cancel's session, carries no order record, comes after the sweep starts and after the session's previous gate cancel, and has its L before the first beat on `m_ord`, and only if that first beat meets the Tk+320+n*gap bound where the bound applies. While a gate cancel's audit record is still outstanding, the testbench treats an empty `m_aud` as proof that no earlier gate cancel is to come only from 32 cycles after the L in question, because the specification gives no cycle for the audit FIFO write. A record written later than that is reported as an error when a later slot has already been applied. Records open at a reset are not checked in `reset_mid_traffic`, `reset_mid_traffic_large` and `kill_reset_large` (`+audit_lost_at_reset`). The placement of a commit's audit record is checked against the looser rule that no record after a commit comes from a slot whose L is before Tc.
-12. The kill tests written before the model placed gate cancels in their slots (`kill_global`, `kill_account`, `kill_fill_after_cancel`, the mass cancel tests and others) still hold the venue back while gate cancels leave. The venue answers targeted orders during a kill in `kill_live_venue`, `kill_account_live`, `random_kill_live`, their large versions, `gate_cancel_replace_race` and `random_kill_mix`. The model does not flag an order that got no gate cancel when it had a cancel pending at the boundary or a client cancel accepted after it, although a gate cancel is due if the venue refuses that cancel before the gate cancel reaches L.
-13. `coid_churn_200k` (200,000 orders) stays a known issue in `make test-long` until it passes in a full run.
-14. No coverage measurement has been run. The formal proofs cover the FIFO and the order free list only: a proof of the audit FIFO under the high-water rule did not converge within 500 s, and the egress queue and the lookup free list have none. The equivalence of M027 is proven by a miter of the execution view and release, and that no other module reads the mutated field rests on a search of the sources.
-15. The `no X written` assertions of the RAM checkers cannot fire in Verilator, which is two-state.
-16. `make lint elab formal test mutants` has not been timed on a two-core machine. Estimated from the summed CPU time of the previous 8-core run (2,713 s of builds, 4,405 s of test runs without `coid_churn_50k`, about 2,300 to 3,000 s of mutants) it would take 55 to 80 minutes, under the 120-minute limit and over the 30-minute aim. `make lint elab` pinned to two shared cores took 168 s, and `make formal` 114 s on two cores. The previous release's tree, pinned to two cores while the rest of the machine ran at a load of 12 to 22, took 154 minutes.
-17. The kill sweep's checker (`szp_kill_sweep_chk`) has not been shown to fire on a fault, and the sweep has been timed only in the small build with one session, where the row choice among sessions does not exist.
+1. Mass cancel on one session misses its target: 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves, and the first cannot start before the sweep reaches the target's handles. Measured to the last beat of the last gate cancel: Tk+6,061 in the small build (`mass_cancel_single`) and LARGE_SINGLE in the large build (`mass_cancel_single_large`), both known-issue tests. The target cannot be met at one gate cancel per `SESSION_CANCEL_GAP` on one session.
+2. `random_kill_live` (small build) passed on the previous release and fails on this one, after the gate cancels sent again after refused cancels came in: gate cancels of session kills miss the Tk+320+n*gap bound (101 misses; the 8th gate cancel of session kill #18 at Tk=31519 starts at Tk+1,485 after a pause of 884 cycles in which the kill sent none). The cause was not found. The test is listed as a known issue.
+3. `random_kill_live_large` still fails: gate cancels of global kills miss the Tk+320+n*gap bound by a few cycles (47 misses, for example the 153rd of session 3 in global kill #2 at Tk=73231 starts at Tk+2,622 against Tk+2,615 at a gap of 15), and the testbench saw `s_ord[1]` take a beat at cycle 88512 while it counted gate cancels of account kill #10 as waiting. The gate's own checker of that rule (`szp_gate_hold_chk`, `KILL_STATUS` bit 8+s against `s_ord_tready`) did not fire, so the gate's status bit was low there, and whether the testbench or the gate is wrong was not settled. The sweep's read choice was changed to take turns between the lowest row asked for and the next session in turn, which removed the larger misses of the previous release but not these.
+4. The clock is not met. CLOCK_SMALL The large build has not been synthesized: its first run was stopped after 40 minutes because the shared machine ran out of memory. This release's timing changes were measured at unit level only: `szp_exec` -70.2 ps with 4 failing endpoints after buffering (was +16 ps with none; the order lane's write at L now reaches the execution lane's new stage-9 quantity compares), `szp_order_table` -381.9 ps with 405 failing endpoints before its change and not timed after it, `szp_lookup` -255.6 ps with 32 failing endpoints before the removal budget (COID location data to `lookup.ord_reason`) and not timed after it (a trial with an eight-deep queue gave -493.6 ps), `szp_rate` +565.6 ps and `szp_decision` +1,171.8 ps after the rate change. The exposure ledger row register, the execution lane into the configuration unit's anomaly counter and the kill sweep with four sessions have not been timed.
+5. In the macro view the read address of a tiled RAM reaches every tile in the cycle it is presented, because registering it would add a cycle of read latency. Unbuffered it gives -6,326 ps at the macro pins of the 8,192 x 449 array, and placement must build its buffer tree. Writes of the one-port (`szp_ram_1rw`) tiled RAMs are not staged, so the large build's instrument limit table drives 240 tiles per version from its reader.
+6. The staged write registers of the macro wrappers are not reset, because the wrappers have no reset port. The write enable that feeds them is low during reset, so at most one row is written with undefined data at the first clock edge, and no table relies on RAM contents after reset. This departs from the house rule that control state is reset.
+7. The COID table's removal queue is now safe by construction (a budget of parked removals and planned inserts, eight entries, and a checker that the queue never overflows), but `lookup_collide_small`, whose keys collide on one slot RAM, never fills the budget (the queue peaks at 4), so the stash and refusal paths of the budget are not exercised, and it is a known-issue test. Under keys chosen against the hash a new COID can be refused with `CAPACITY_COID`, which the reference model never produces. No top-level test of COID churn with colliding keys has been run.
+8. A `COMMIT` write while 16 commit records wait to be placed is answered SLVERR and changes nothing. Only a stall of `m_aud` through 16 commits reaches this.
+9. Only accepted gate cancels are audited. A gate cancel dropped at L (its order ended or had a cancel pending first) leaves no audit record.
+10. While a sweep is pending or running, kill releases are refused with SLVERR.
+11. The execution-lane audit record carries the epoch in force at its ledger stage, because the slot carries no epoch for execution reports.
+12. The testbench places each gate cancel in the slot that its audit record names, because the specification leaves that slot free, and accepts that slot only if it belongs to the gate cancel's session, carries no order record, comes after the sweep starts and after the session's previous gate cancel, and has its L before the first beat on `m_ord`, and only if that first beat meets the Tk+320+n*gap bound where the bound applies. While a gate cancel's audit record is still outstanding, the testbench treats an empty `m_aud` as proof that no earlier gate cancel is to come only from 32 cycles after the L in question, because the specification gives no cycle for the audit FIFO write. Records open at a reset are not checked in `reset_mid_traffic`, `reset_mid_traffic_large` and `kill_reset_large` (`+audit_lost_at_reset`). The placement of a commit's audit record is checked against the looser rule that no record after a commit comes from a slot whose L is before Tc. Two allowances of the testbench are its own, because the specification gives no cycle for a gate cancel dropped at L: after a dropped gate cancel `s_ord` may stay held for `SESSION_CANCEL_GAP`+40 cycles, and the `s_exe` hold allowance counts gate cancels sent again until they are applied rather than until they take a slot.
+13. The kill tests written before the model placed gate cancels in their slots (`kill_global`, `kill_account`, the mass cancel tests and others) still hold the venue back while gate cancels leave, and the mass cancel tests have the venue refuse no cancels. The venue answers and refuses during kills in `kill_live_venue`, `kill_account_live`, `random_kill_live`, their large versions, `kill_cancel_refused`, `gate_cancel_replace_race` and `random_kill_mix`. The model flags every order of a killed target that is still live at quiescence with no cancel pending.
+14. `make test-long` was not run on this tree. `throughput_200k` last passed on an earlier release's tree, and `coid_churn_200k` stays a known issue until it passes in a full run.
+15. FORMAL_ISSUES
+16. COVERAGE_ISSUE
+17. CI_TIME_ISSUE
+18. No unit has been placed and routed to the end with `make pnr`. PNR_STATUS The whole block has no gate-level test, because it has not been synthesized as one netlist by the flow (the small build maps to about 975,000 cells). `make gate-sim` passes for `szp_framer`, `szp_egress`, `szp_decision` and `szp_issue`, whose netlists leave reset from unknown values with every valid, ready and flag output known.
+19. The execution lane gives the refused-cancel candidate to the top level as flat ports of `szp_exec`, which `szp_gate` connects to the kill unit's `szp_recancel_if`, so that the order unit's own testbench builds without the interface. This departs from the house rule of interfaces between units.
+20. The new hold assertion and the sweep checker were shown to fire on planted faults in copies of the tree (`kill_unit_*` tests with a session's gate cancels in flight left out of its hold, and with a held match kept after a re-read): the messages were "session 1 has gate cancels owed but its s_ord is not held" and "found handle 4362 after handle 4362". The last-block bound assertion and `szp_gate_hold_chk` have not been shown to fire.
