@@ -57,6 +57,7 @@ module tb_config #(
   logic kill_done = 1'b0;
   logic kill_done_event = 1'b0;
   logic [NUM_SESSIONS-1:0] kill_waiting = '0;
+  logic [3:0] kill_accounts_waiting = '0;
   logic kill_account_waiting = 1'b0;
   int account_commands = 0;
   logic last_account_kill;
@@ -113,6 +114,7 @@ module tb_config #(
       .kill_done_event(kill_done_event),
       .kill_waiting(kill_waiting),
       .kill_account_waiting(kill_account_waiting),
+      .kill_accounts_waiting(kill_accounts_waiting),
       .units_busy(units_busy),
       .busy(busy),
       .irq(irq),
