@@ -38,11 +38,14 @@ elab-%:
 # One instrumented build and run serves both targets: the tests run with
 # assertions and coverage, and each leaves a coverage.dat in its run folder
 test:
-	$(PYTHON) scripts/run_tests.py --coverage --build-dir $(BUILD)/tests --jobs $(JOBS)
+	$(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(JOBS)
 
-# Merge the coverage of the test run and check it per build and unit
-coverage: test
-	$(PYTHON) scripts/coverage.py --build-dir $(BUILD)/tests --out $(BUILD)/coverage
+# Run the tests with coverage, merge it and check it per build and unit. The
+# instrumented build is kept apart from make test, because its compile flags
+# would keep the mutant builds from sharing the compiler cache.
+coverage:
+	$(PYTHON) scripts/run_tests.py --coverage --build-dir $(BUILD)/coverage-tests --jobs $(JOBS)
+	$(PYTHON) scripts/coverage.py --build-dir $(BUILD)/coverage-tests --out $(BUILD)/coverage
 
 # Runs too long for CI: 200,000 orders, large-build capacity, long random runs
 test-long:

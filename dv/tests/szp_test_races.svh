@@ -327,7 +327,10 @@ class szp_test_gate_cancel_replace_race extends szp_test_race_base;
     if (report_txn != null) begin
       order_rec_t out = order.out_image;
       bit sent = gate_slot.exists(int'(out.handle));
-      longint gate_seen = sent ? gate_slot[int'(out.handle)] : gate;
+      // A gate cancel after the report is the one sent again after a refused cancel, so the
+      // spacing is taken from the planned slot of the first one, which L dropped
+      bit sent_again = sent && gate_slot[int'(out.handle)] > report_txn.slot;
+      longint gate_seen = (sent && !sent_again) ? gate_slot[int'(out.handle)] : gate;
       int report_gap = int'((report_txn.slot - gate_seen) / stride);
       int request_gap = request == null ? 99 : int'((request.slot - gate_seen) / stride);
       int behind_gap = request == null ? 99 : int'((report_txn.slot - request.slot) / stride);
@@ -336,7 +339,7 @@ class szp_test_gate_cancel_replace_race extends szp_test_race_base;
         gate_lead[session] = gate_seen - tk;
       label = $sformatf("%s/%s request %0d report %0d behind %0d gate %s",
                         plan.request.name(), plan.report.name(), request_gap, report_gap,
-                        behind_gap, sent ? "sent" : "dropped");
+                        behind_gap, sent_again ? "dropped, sent again" : sent ? "sent" : "dropped");
       reached[label]++;
       if (plan.behind_request) on_target = behind_gap == plan.report_offset;
       else on_target = report_gap == plan.report_offset && (!late || request_gap == plan.request_offset);

@@ -71,9 +71,18 @@ ccache, Python 3.
 | `make synth` | Yosys (one module per unit) and OpenSTA on ASAP7 at the slow corner with the RAM macros, timed as mapped and after OpenROAD's buffering before placement, outside CI |
 | `make synth-unit-small UNIT=szp_exposure` | The same for one unit with the build's parameters, every port given 25% of the period |
 | `make model` | The two Murphi models in `model/` with Debian's `rumur`, outside CI |
-| `make coverage` | `make test` with Verilator's line, branch and user coverage, then `scripts/coverage.py`: RTL line and branch figures per build and per unit, failing below 90 % in a build, on a cover point of `rtl/sva/szp_cover_*.sv` that no test hits, or on a missing figure. Exclusions and their reasons are in `dv/coverage_exclusions.txt` |
+| `make coverage` | Every test of `dv/tests.list` built with Verilator's line, branch and user coverage in a build folder of its own, then `scripts/coverage.py`: RTL line and branch figures per build and per unit, failing below 90 % in a build, on a cover point of `rtl/sva/szp_cover_*.sv` that no test hits, or on a missing figure. Exclusions and their reasons are in `dv/coverage_exclusions.txt` |
 | `make pnr UNIT=<module>` | The stock OpenROAD flow on one unit at the WC and BC corners with `syn/config.mk` and `syn/szp_pnr.sdc`, then `scripts/pnr_check.py`, which fails on an unrouted net, a router DRC violation, negative setup or hold slack, or a missing figure. Without `UNIT` it runs the units of `PNR_UNITS` in turn. Outside CI |
 | `make gate-sim UNIT=<module>` | Icarus Verilog on the unit's synthesized netlist with the ASAP7 cell models, from unknown values through reset, checking that every valid, ready and flag output is known for 32 cycles after reset. Outside CI |
+
+The layout flow runs unit by unit, because the whole block maps to about
+975,000 cells in the small build. `PNR_UNITS` holds `szp_framer`,
+`szp_decision`, `szp_issue`, `szp_egress` and `szp_kill_sweep`. The framer,
+decision and egress run as they are instantiated, the slot issue with one
+session, and the kill sweep with 16 accounts and 1,024 handles, because with
+the small build's sizes it maps to about 56,000 cells. The larger units
+(lookup, order table, exposure, configuration, audit, rate, static checks and
+execution lane) have no layout size chosen yet.
 
 `make test` runs up to `JOBS` builds side by side with one compile job each,
 because one or two large C++ files of the testbench itself (its classes, or the
@@ -86,36 +95,39 @@ large file of that testbench is compiled again.
 
 ## Measured results
 
-Figures from the runs made for this release on an 8-core machine, except where a row says otherwise.
+Figures from the runs made for this release on a shared 8-core machine, except where a row says otherwise. The test figures are from a run of `make lint elab formal test` on a fresh clone of this release's tree before its last testbench fixes, and the tests changed after it (`config_*`, `gate_cancel_replace_race` and its large version) were run again on their own.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Decision latency, minimum and maximum over every decision of every top-level test | 20 and 20 cycles | 20 and 20 | `make test` |
-| Backpressure with four sessions sending back-to-back orders and reports, commits throughout, 200,000 orders | none | 0 cycles with `tvalid` high and `tready` low, 200,000 orders and 198,836 reports in 300,762 cycles, latency 20 and 20 (`throughput_200k`), run on the previous release's tree and not rerun on this one | `make test-long` |
-| The same, 20,000 orders | none | 0 cycles, latency 20 and 20 (`throughput_20k`) | `make test` |
+| Backpressure with four sessions sending back-to-back orders and reports, commits throughout, 200,000 orders | none | 0 cycles with `tvalid` high and `tready` low, 200,000 orders and 198,836 reports in 300,762 cycles, latency 20 and 20 (`throughput_200k`), run on an earlier release's tree and not rerun on this one | `make test-long` |
+| The same, 20,000 orders | none | 0 cycles, 20,000 orders and 19,984 reports in 30,932 cycles with 24 commits, latency 20 and 20 (`throughput_20k`) | `make test` |
 | Commit boundary: the first record governed by a commit | completes at Tc+8 | Tc+8, also for a commit written in a record's fourth beat on each session (`commit_boundary`, `commit_fourth_beat`) | `make test` |
-| Mass cancel of 1,000 orders spread over four sessions, after about 64,000 orders | all leave within 6,000 cycles | last gate cancel starts at Tk+1,670 (`mass_cancel_spread`) | `make test` |
-| Mass cancel of 1,000 orders on one session | all leave within 6,000 cycles | last gate cancel starts at Tk+6,056 (small) and Tk+6,170 (large), see the known issues (`mass_cancel_single`, `mass_cancel_single_large`) | `make test` |
-| Open orders before the first `CAPACITY_COID`, four sessions at full rate, large build | 65,536 | 65,536 live orders after 98,369 cycles with no `CAPACITY_COID` (`table_capacity`), and 65,536 COIDs in 98,329 cycles at unit level (`lookup_full_rate_large`) | `make test` |
+| Commits while `m_aud` stalls | every commit at Tc+8, no audit record lost | 112 commits, 76 of them written while the audit hold was up, each governing from Tc+8, and 2,340 audit records and 113 commit records in order once `m_aud` resumed (`commit_audit_stall`, large build) | `make test` |
+| Mass cancel of 1,000 orders spread over four sessions, after about 64,000 orders | all leave within 6,000 cycles | last beat of the last gate cancel at Tk+1,675 (`mass_cancel_spread`) | `make test` |
+| Mass cancel of 1,000 orders on one session | all leave within 6,000 cycles | last beat at Tk+6,061 (small) and Tk+6,175 (large), see the known issues (`mass_cancel_single`, `mass_cancel_single_large`) | `make test` |
+| Orders of a killed target whose cancel or replace the venue refuses | every order of the target closed | 11 gate cancels sent again in the small build and 40 in the large build, no order of the target left live (`kill_cancel_refused`, `kill_cancel_refused_large`) | `make test` |
+| Account kills written back to back during a 2,000-order account sweep | at least 8 wait, SLVERR only past that | 8 accepted and waiting (`KILL_STATUS` 19:16 reads 8), the other 8 answered SLVERR with no effect, later orders of those accounts accepted, every accepted and retried account's orders given gate cancels, latency 20 and 20 (`kill_account_burst`, `kill_account_burst_large`) | `make test` |
+| Open orders before the first `CAPACITY_COID`, four sessions at full rate, large build | 65,536 | 65,536 live orders after 98,369 cycles with no `CAPACITY_COID` (`table_capacity`), and 65,536 COIDs at unit level (`lookup_full_rate_large`) | `make test` |
 | Open account-instrument pairs before the first `CAPACITY_POSITIONS` | 8,128 small, 65,472 large | 8,128 (`positions_capacity`), 65,472 orders and 64 fills at unit level (`lookup_capacity_pairs_large`) | `make test` |
-| Audit records | every record as the model, in order, none lost | checked field by field in every top-level test, gate cancels and flagged reports included; under `m_aud` stalls with four sessions sending, 12,213 records and 1 commit in order, none lost (`audit_backpressure`) | `make test` |
-| Per-account counters | as the model | read back and compared at the end of every top-level test; a clear at 26 offsets around records in flight splits them at one readback slot with none lost or counted twice (`counters_clear_race`, `counters_clear_race_large`) | `make test` |
-| Gate cancels racing client replaces and cancels and execution reports, 0 to 3 slots apart in every order | every decision and ledger as the model | 216 trials (small) and 219 (large) as the model (`gate_cancel_replace_race`, `gate_cancel_replace_race_large`) | `make test` |
-| Kills with the venue answering the targeted orders and clients cancelling and replacing them | every decision, gate cancel, audit record and ledger as the model | `kill_live_venue`, `kill_account_live` and `random_kill_live` pass; in `random_kill_live` 100 fills, 13 rejects and 20 cancellations reached L while their gate cancel was due; the large versions fail (see the known issues) | `make test` |
-| Formal proofs | every proof passes | 7 of 7: the FIFO (flop and RAM, two depths each) and the order free list unbounded with `abc pdr`, M020 equivalent by eqy with k-induction of depth 2, M027 equivalent by a miter; 114 s on two cores | `make formal` |
+| Audit records | every record as the model, in order, none lost | checked field by field in every top-level test, gate cancels and flagged reports included, and under `m_aud` stalls with four sessions sending (`audit_backpressure`) | `make test` |
+| Per-account counters | as the model | read back and compared at the end of every top-level test, and split at one readback slot by a clear at 26 offsets around records in flight (`counters_clear_race`, `counters_clear_race_large`) | `make test` |
+| Kills with the venue answering and refusing the targeted orders and clients cancelling and replacing them | every decision, gate cancel, audit record and ledger as the model | `kill_live_venue`, `kill_account_live` and their large versions pass; `random_kill_live` and `random_kill_live_large` fail (known issues 2 and 3) | `make test` |
+| Formal proofs | every proof passes | 11 of 12: the FIFO (flop and RAM, two depths each), the order free list, the lookup free list and the epoch stamp unbounded, the epoch reads bounded to 20 cycles, exposure forwarding bounded to 15 cycles, M020 and M027 equivalent; the egress queue proof does not converge in 300 s (known issue); 562 s in all with two proofs side by side | `make formal` |
+| RTL coverage, per build, top-level and unit tests | 90 % of lines and of branches, every cover point hit | large build 98.9 % of lines and 98.7 % of branches (top-level tests alone 96.0 % and 94.0 %), small build 98.9 % and 98.8 % (96.5 % and 94.5 %), no exclusion; 55 of 58 cover points hit, so `make coverage` fails (known issue 16) | `make coverage` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | `make lint` |
-| Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean, about 40 s a build | `make elab` |
-| Clock on ASAP7, slow corner, before placement, small build, whole block, on the tree at the start of this release's timing work | 390.625 MHz (2,560 ps), no negative slack | 975,575 cells, 1,446,554 um^2, 4,324 macros; worst slack -26,943 ps as mapped (27,055 failing endpoints) and -877 ps after OpenROAD's buffering before placement (1,859 failing endpoints); the previous release's tree gave -31,014 ps and -2,095 ps (10,447 failing endpoints) | `make synth-small` |
-| Clock per unit, small build, slow corner, before placement, every port given 25% of the period, this release's changes, after buffering | 2,560 ps, no negative slack | `szp_decision` +1,172 ps (was +47 ps); positions table (`szp_lookup_ai`) +325 ps at its verdict port, its free stage now ending at a register with +2,183 ps; `szp_exec` +16 ps with no failing endpoint (was -482 ps on the wide subtract); `szp_exposure` +137 ps with no failing endpoint, measured before the ledger row register; `szp_kill_sweep` +501 ps (+756 ps as mapped) with one session; `szp_order_table` -458 ps with 311 failing endpoints; `szp_lookup` -344 ps | `make synth-unit-small UNIT=<module>` |
-| Clock per unit, small build, slow corner, before placement, every port given 25% of the period, measured on the previous release's tree | 2,560 ps, no negative slack | `szp_exec` +54 ps as mapped (+31 ps after buffering); `szp_rate` +608 ps; `szp_config` -213 ps as mapped and +553 ps after buffering; `szp_static` -733 ps after buffering, at macro pins and a port feed-through; exposure checks +268 ps after buffering, with the unit at -9,099 ps on its ledger write port measured without the RAM write staging; `szp_ram_2r1w` of 8,192 x 449, macro write pins +2,113 ps (was -14,510 ps) and the unit -9,322 ps on its unbuffered read address | `make synth-unit-small UNIT=<module>` |
-| Mutants, one-line RTL faults across the units | every row killed or waived | 38 of 40 killed (21 rows in control logic, 19 in data), 2 survived and waived as equivalent with reasons in `dv/mutants_waived.tsv`, both proven equivalent by `make formal` | `make mutants` |
-| `.ci/run` on a fresh clone | under 120 minutes | passed in 2,205 s with `JOBS=6` on an 8-core machine that was also running a synthesis: 210 of 213 tests pass (the 3 failures are listed known issues), 2,294 s of test runs summed, 7 of 7 proofs, 38 of 40 mutants killed and 2 waived; the build folder peaked at 1.96 GB | `bash .ci/run` |
+| Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
+| Clock on ASAP7, slow corner, before placement, small build, whole block | 390.625 MHz (2,560 ps), no negative slack | CLOCK_ROW | `make synth-small` |
+| Clock per unit, small build, slow corner, before placement, every port given 25% of the period, after buffering | 2,560 ps, no negative slack | `szp_rate` +565.6 ps and `szp_decision` +1,171.8 ps after this release's rate change; `szp_exec` -70.2 ps with 4 failing endpoints after this release's change (was +16 ps); `szp_order_table` -381.9 ps with 405 failing endpoints before this release's change, not timed after it; `szp_lookup` -255.6 ps with 32 failing endpoints before the removal budget, not timed after it | `make synth-unit-small UNIT=<module>` |
+| Mutants, one-line RTL faults across the units | every row killed or waived | MUTANT_ROW | `make mutants` |
+| `.ci/run` on a fresh clone | under 120 minutes | CI_ROW | `bash .ci/run` |
+| Layout of single units | every net routed, no DRC violation, no negative slack at WC and BC | PNR_ROW | `make pnr UNIT=<module>` |
 
 ## Known issues
 
 The list holds every missed target, failing test and weakness found.
 
-1. Mass cancel on one session misses its target: 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves, and the first cannot start before the sweep reaches the target's handles. Measured to the last beat of the last gate cancel: Tk+6,061 in the small build (`mass_cancel_single`) and LARGE_SINGLE in the large build (`mass_cancel_single_large`), both known-issue tests. The target cannot be met at one gate cancel per `SESSION_CANCEL_GAP` on one session.
+1. Mass cancel on one session misses its target: 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves, and the first cannot start before the sweep reaches the target's handles. Measured to the last beat of the last gate cancel: Tk+6,061 in the small build (`mass_cancel_single`) and Tk+6,175 in the large build (`mass_cancel_single_large`), both known-issue tests. The target cannot be met at one gate cancel per `SESSION_CANCEL_GAP` on one session.
 2. `random_kill_live` (small build) passed on the previous release and fails on this one, after the gate cancels sent again after refused cancels came in: gate cancels of session kills miss the Tk+320+n*gap bound (101 misses; the 8th gate cancel of session kill #18 at Tk=31519 starts at Tk+1,485 after a pause of 884 cycles in which the kill sent none). The cause was not found. The test is listed as a known issue.
 3. `random_kill_live_large` still fails: gate cancels of global kills miss the Tk+320+n*gap bound by a few cycles (47 misses, for example the 153rd of session 3 in global kill #2 at Tk=73231 starts at Tk+2,622 against Tk+2,615 at a gap of 15), and the testbench saw `s_ord[1]` take a beat at cycle 88512 while it counted gate cancels of account kill #10 as waiting. The gate's own checker of that rule (`szp_gate_hold_chk`, `KILL_STATUS` bit 8+s against `s_ord_tready`) did not fire, so the gate's status bit was low there, and whether the testbench or the gate is wrong was not settled. The sweep's read choice was changed to take turns between the lowest row asked for and the next session in turn, which removed the larger misses of the previous release but not these.
 4. The clock is not met. CLOCK_SMALL The large build has not been synthesized: its first run was stopped after 40 minutes because the shared machine ran out of memory. This release's timing changes were measured at unit level only: `szp_exec` -70.2 ps with 4 failing endpoints after buffering (was +16 ps with none; the order lane's write at L now reaches the execution lane's new stage-9 quantity compares), `szp_order_table` -381.9 ps with 405 failing endpoints before its change and not timed after it, `szp_lookup` -255.6 ps with 32 failing endpoints before the removal budget (COID location data to `lookup.ord_reason`) and not timed after it (a trial with an eight-deep queue gave -493.6 ps), `szp_rate` +565.6 ps and `szp_decision` +1,171.8 ps after the rate change. The exposure ledger row register, the execution lane into the configuration unit's anomaly counter and the kill sweep with four sessions have not been timed.
@@ -129,9 +141,9 @@ The list holds every missed target, failing test and weakness found.
 12. The testbench places each gate cancel in the slot that its audit record names, because the specification leaves that slot free, and accepts that slot only if it belongs to the gate cancel's session, carries no order record, comes after the sweep starts and after the session's previous gate cancel, and has its L before the first beat on `m_ord`, and only if that first beat meets the Tk+320+n*gap bound where the bound applies. While a gate cancel's audit record is still outstanding, the testbench treats an empty `m_aud` as proof that no earlier gate cancel is to come only from 32 cycles after the L in question, because the specification gives no cycle for the audit FIFO write. Records open at a reset are not checked in `reset_mid_traffic`, `reset_mid_traffic_large` and `kill_reset_large` (`+audit_lost_at_reset`). The placement of a commit's audit record is checked against the looser rule that no record after a commit comes from a slot whose L is before Tc. Two allowances of the testbench are its own, because the specification gives no cycle for a gate cancel dropped at L: after a dropped gate cancel `s_ord` may stay held for `SESSION_CANCEL_GAP`+40 cycles, and the `s_exe` hold allowance counts gate cancels sent again until they are applied rather than until they take a slot.
 13. The kill tests written before the model placed gate cancels in their slots (`kill_global`, `kill_account`, the mass cancel tests and others) still hold the venue back while gate cancels leave, and the mass cancel tests have the venue refuse no cancels. The venue answers and refuses during kills in `kill_live_venue`, `kill_account_live`, `random_kill_live`, their large versions, `kill_cancel_refused`, `gate_cancel_replace_race` and `random_kill_mix`. The model flags every order of a killed target that is still live at quiescence with no cancel pending.
 14. `make test-long` was not run on this tree. `throughput_200k` last passed on an earlier release's tree, and `coid_churn_200k` stays a known issue until it passes in a full run.
-15. FORMAL_ISSUES
-16. COVERAGE_ISSUE
-17. CI_TIME_ISSUE
+15. The exposure forwarding proof is bounded to 15 cycles, so it reaches records at L with one active slot ahead: the four accept combinations of the two slots ahead and the forwarding from three to ten slots ahead are checked in simulation only, by `szp_exposure_proof_chk`, and the gross, the positions ledger and the verdicts are not proven. The epoch reads are bounded to 20 cycles, which does not reach a staging write that lands after its hold. The egress queue proof does not converge (a known-issue proof in `make formal`), and the audit FIFO under the high-water rule and the commit reserve has no finished proof (`abc pdr` did not converge within 900 s).
+16. `make coverage` fails, because three cover points are never hit: an anomaly for a full positions table (`c_anomaly_position_full`), a `CAPACITY_COID` reject (`c_reject_capacity_coid`) and a lookup of an instrument while an eviction chain moves it (`c_lookup_during_eviction`, one of the corner cases of the requirements). It is therefore not part of `.ci/run`. The line and branch figures are above the target in both builds.
+17. `.ci/run` has not been timed on a two-core machine, and no full `.ci/run` passed on this tree before it was handed over: the last rehearsal on a fresh clone ran lint, elaboration, the proofs and every test in 44 minutes on the shared 8-core machine and stopped on five tests since fixed, and the mutants were run on their own afterwards. The sum of its CPU time (197 minutes for lint, elaboration, proofs and tests) puts a two-core run near 100 minutes with the mutants, over the 30-minute aim.
 18. No unit has been placed and routed to the end with `make pnr`. PNR_STATUS The whole block has no gate-level test, because it has not been synthesized as one netlist by the flow (the small build maps to about 975,000 cells). `make gate-sim` passes for `szp_framer`, `szp_egress`, `szp_decision` and `szp_issue`, whose netlists leave reset from unknown values with every valid, ready and flag output known.
 19. The execution lane gives the refused-cancel candidate to the top level as flat ports of `szp_exec`, which `szp_gate` connects to the kill unit's `szp_recancel_if`, so that the order unit's own testbench builds without the interface. This departs from the house rule of interfaces between units.
 20. The new hold assertion and the sweep checker were shown to fire on planted faults in copies of the tree (`kill_unit_*` tests with a session's gate cancels in flight left out of its hold, and with a held match kept after a re-read): the messages were "session 1 has gate cancels owed but its s_ord is not held" and "found handle 4362 after handle 4362". The last-block bound assertion and `szp_gate_hold_chk` have not been shown to fire.
