@@ -327,9 +327,10 @@ class szp_test_gate_cancel_replace_race extends szp_test_race_base;
     if (report_txn != null) begin
       order_rec_t out = order.out_image;
       bit sent = gate_slot.exists(int'(out.handle));
-      // A gate cancel after the report is the one sent again after a refused cancel, so the
+      // A gate cancel after a cancel reject is the one sent again after the refusal, so the
       // spacing is taken from the planned slot of the first one, which L dropped
-      bit sent_again = sent && gate_slot[int'(out.handle)] > report_txn.slot;
+      bit sent_again = sent && plan.report == RACE_CANCEL_REJECTED
+          && gate_slot[int'(out.handle)] > report_txn.slot;
       longint gate_seen = (sent && !sent_again) ? gate_slot[int'(out.handle)] : gate;
       int report_gap = int'((report_txn.slot - gate_seen) / stride);
       int request_gap = request == null ? 99 : int'((request.slot - gate_seen) / stride);
