@@ -117,7 +117,7 @@ Figures from the runs made for this release on a shared 8-core machine, except w
 | RTL coverage, per build, top-level and unit tests | 90 % of lines and of branches, every cover point hit | large build 98.9 % of lines and 98.7 % of branches (top-level tests alone 96.0 % and 94.0 %), small build 98.9 % and 98.8 % (96.5 % and 94.5 %), no exclusion; 55 of 58 cover points hit, so `make coverage` fails (known issue 16) | `make coverage` |
 | Lint, Verilator `-Wall` and slang, both builds | clean | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Clock on ASAP7, slow corner, before placement, small build, whole block | 390.625 MHz (2,560 ps), no negative slack | CLOCK_ROW | `make synth-small` |
+| Clock on ASAP7, slow corner, before placement, small build, whole block | 390.625 MHz (2,560 ps), no negative slack | On the tree at the start of this release, before its RTL changes: 990,267 cells, 1,448,486 um^2 and 4,324 macros as mapped; worst slack -20,318 ps with 26,962 failing endpoints as mapped, on the unbuffered read address of the order table's execution half, and -206.4 ps with 391 failing endpoints after OpenROAD's buffering before placement, which inserted 268,342 buffers (the previous release's tree gave -877 ps and 1,859). This release's RTL changes have not been synthesized as a whole | `make synth-small` |
 | Clock per unit, small build, slow corner, before placement, every port given 25% of the period, after buffering | 2,560 ps, no negative slack | `szp_rate` +565.6 ps and `szp_decision` +1,171.8 ps after this release's rate change; `szp_exec` -70.2 ps with 4 failing endpoints after this release's change (was +16 ps); `szp_order_table` -381.9 ps with 405 failing endpoints before this release's change, not timed after it; `szp_lookup` -255.6 ps with 32 failing endpoints before the removal budget, not timed after it | `make synth-unit-small UNIT=<module>` |
 | Mutants, one-line RTL faults across the units | every row killed or waived | MUTANT_ROW | `make mutants` |
 | `.ci/run` on a fresh clone | under 120 minutes | CI_ROW | `bash .ci/run` |
@@ -130,7 +130,7 @@ The list holds every missed target, failing test and weakness found.
 1. Mass cancel on one session misses its target: 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves, and the first cannot start before the sweep reaches the target's handles. Measured to the last beat of the last gate cancel: Tk+6,061 in the small build (`mass_cancel_single`) and Tk+6,175 in the large build (`mass_cancel_single_large`), both known-issue tests. The target cannot be met at one gate cancel per `SESSION_CANCEL_GAP` on one session.
 2. `random_kill_live` (small build) passed on the previous release and fails on this one, after the gate cancels sent again after refused cancels came in: gate cancels of session kills miss the Tk+320+n*gap bound (101 misses; the 8th gate cancel of session kill #18 at Tk=31519 starts at Tk+1,485 after a pause of 884 cycles in which the kill sent none). The cause was not found. The test is listed as a known issue.
 3. `random_kill_live_large` still fails: gate cancels of global kills miss the Tk+320+n*gap bound by a few cycles (47 misses, for example the 153rd of session 3 in global kill #2 at Tk=73231 starts at Tk+2,622 against Tk+2,615 at a gap of 15), and the testbench saw `s_ord[1]` take a beat at cycle 88512 while it counted gate cancels of account kill #10 as waiting. The gate's own checker of that rule (`szp_gate_hold_chk`, `KILL_STATUS` bit 8+s against `s_ord_tready`) did not fire, so the gate's status bit was low there, and whether the testbench or the gate is wrong was not settled. The sweep's read choice was changed to take turns between the lowest row asked for and the next session in turn, which removed the larger misses of the previous release but not these.
-4. The clock is not met. CLOCK_SMALL The large build has not been synthesized: its first run was stopped after 40 minutes because the shared machine ran out of memory. This release's timing changes were measured at unit level only: `szp_exec` -70.2 ps with 4 failing endpoints after buffering (was +16 ps with none; the order lane's write at L now reaches the execution lane's new stage-9 quantity compares), `szp_order_table` -381.9 ps with 405 failing endpoints before its change and not timed after it, `szp_lookup` -255.6 ps with 32 failing endpoints before the removal budget (COID location data to `lookup.ord_reason`) and not timed after it (a trial with an eight-deep queue gave -493.6 ps), `szp_rate` +565.6 ps and `szp_decision` +1,171.8 ps after the rate change. The exposure ledger row register, the execution lane into the configuration unit's anomaly counter and the kill sweep with four sessions have not been timed.
+4. The clock is not met. `make synth-small` on the tree at the start of this release, before its RTL changes, gives -206.4 ps with 391 failing endpoints after OpenROAD's buffering before placement (-20,318 ps as mapped). The failing paths run from the positions table's registered removal target into the exposure order math (-206.4 ps, 367 endpoints), from the execution lane into the configuration unit (-153.5 ps, 7 endpoints), from the positions table into the decision (-107.4 ps, 15 endpoints) and from the execution lane into the lookup (-3.1 ps, 11 endpoints). No macro read-address pin is among the failing endpoints after buffering, but the margin left for placement was not extracted. The large build has not been synthesized: its first run was stopped after 40 minutes because the shared machine ran out of memory. This release's timing changes were measured at unit level only: `szp_exec` -70.2 ps with 4 failing endpoints after buffering (was +16 ps with none; the order lane's write at L now reaches the execution lane's new stage-9 quantity compares), `szp_order_table` -381.9 ps with 405 failing endpoints before its change and not timed after it, `szp_lookup` -255.6 ps with 32 failing endpoints before the removal budget (COID location data to `lookup.ord_reason`) and not timed after it (a trial with an eight-deep queue gave -493.6 ps), `szp_rate` +565.6 ps and `szp_decision` +1,171.8 ps after the rate change. The exposure ledger row register, the execution lane into the configuration unit's anomaly counter and the kill sweep with four sessions have not been timed.
 5. In the macro view the read address of a tiled RAM reaches every tile in the cycle it is presented, because registering it would add a cycle of read latency. Unbuffered it gives -6,326 ps at the macro pins of the 8,192 x 449 array, and placement must build its buffer tree. Writes of the one-port (`szp_ram_1rw`) tiled RAMs are not staged, so the large build's instrument limit table drives 240 tiles per version from its reader.
 6. The staged write registers of the macro wrappers are not reset, because the wrappers have no reset port. The write enable that feeds them is low during reset, so at most one row is written with undefined data at the first clock edge, and no table relies on RAM contents after reset. This departs from the house rule that control state is reset.
 7. The COID table's removal queue is now safe by construction (a budget of parked removals and planned inserts, eight entries, and a checker that the queue never overflows), but `lookup_collide_small`, whose keys collide on one slot RAM, never fills the budget (the queue peaks at 4), so the stash and refusal paths of the budget are not exercised, and it is a known-issue test. Under keys chosen against the hash a new COID can be refused with `CAPACITY_COID`, which the reference model never produces. No top-level test of COID churn with colliding keys has been run.
