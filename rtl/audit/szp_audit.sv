@@ -107,6 +107,7 @@ module szp_audit
       .WIDTH(CARRY_W)
   ) u_carry (
       .clk    (clk),
+      .rst    (rst),
       .rd_en  (exe_valid_q[STAGE_LEDGER] || counter_read_q[STAGE_LEDGER]),
       .rd_addr(cycle[CARRY_ADDR_W-1:0] - CARRY_ADDR_W'(STAGE_LEDGER)),
       .rd_data(carry_read),

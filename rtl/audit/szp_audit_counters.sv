@@ -135,6 +135,7 @@ module szp_audit_counters
       .WIDTH(ORDER_ROW_W)
   ) u_order_counts (
       .clk    (clk),
+      .rst    (rst),
       .rd_en  (ord_hit || rb_hit),
       .rd_addr(ord_valid ? ADDR_W'(ord_account) : ADDR_W'(rb_index)),
       .rd_data(order_read),
@@ -148,6 +149,7 @@ module szp_audit_counters
       .WIDTH(EXEC_ROW_W)
   ) u_exec_counts (
       .clk      (clk),
+      .rst      (rst),
       .rd_en_a  (exe_hit),
       .rd_addr_a(ADDR_W'(exe_account)),
       .rd_data_a(exe_read),

@@ -115,6 +115,7 @@ module szp_fifo #(
         .WIDTH(WIDTH)
     ) u_ram (
         .clk    (clk),
+        .rst    (rst),
         .rd_en  (read_issue),
         .rd_addr(read_addr),
         .rd_data(ram_rd_data),

@@ -6,6 +6,7 @@ module szp_ram_1r1w #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    input  logic              rst,
     input  logic              rd_en,
     input  logic [ADDR_W-1:0] rd_addr,
     output logic [ WIDTH-1:0] rd_data,
@@ -27,6 +28,7 @@ module szp_ram_1r1w #(
         .WIDTH(WIDTH)
     ) u_macro (
         .clk    (clk),
+        .rst    (rst),
         .rd_en  (rd_en),
         .rd_addr(rd_addr),
         .rd_data(rd_data),
@@ -40,10 +42,11 @@ module szp_ram_1r1w #(
     // --no-implicit-memories to keep pipeline arrays as flops.
     (* ram_style = "block" *) logic [WIDTH-1:0] mem[DEPTH];
 
-    // Write the row from a plain always block. The random fill below also
-    // writes the array, and always_ff allows only one writer.
+    // Write the row from a plain always block, dropping a write presented during
+    // reset. The random fill below also writes the array, and always_ff allows
+    // only one writer.
     always @(posedge clk) begin
-      if (wr_en) begin
+      if (wr_en && !rst) begin
         mem[wr_addr] <= wr_data;
       end
     end

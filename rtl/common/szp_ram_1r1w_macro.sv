@@ -6,6 +6,7 @@ module szp_ram_1r1w_macro #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    input  logic              rst,
     input  logic              rd_en,
     input  logic [ADDR_W-1:0] rd_addr,
     output logic [ WIDTH-1:0] rd_data,
@@ -74,7 +75,6 @@ module szp_ram_1r1w_macro #(
   localparam int unsigned TREE_LEVELS = $clog2(BANKS);
 
   typedef struct packed {
-    logic               enable;
     logic [LOCAL_W-1:0] bank;
     logic [ROW_W-1:0]   row;
   } write_address_t;
@@ -95,13 +95,14 @@ module szp_ram_1r1w_macro #(
   logic           [      ADDR_W-1:0] stage_addr;
   logic           [       WIDTH-1:0] stage_data;
   logic           [       WIDTH-1:0] forward_data;
-  write_address_t                    write_staged      [ADDRESS_COPIES];
-  logic           [       WIDTH-1:0] data_staged       [   DATA_COPIES];
-  logic           [    PADDED_W-1:0] padded_data_staged[   DATA_COPIES];
+  write_address_t                    write_staged       [ADDRESS_COPIES];
+  logic                              write_enable_staged[ADDRESS_COPIES];
+  logic           [       WIDTH-1:0] data_staged        [   DATA_COPIES];
+  logic           [    PADDED_W-1:0] padded_data_staged [   DATA_COPIES];
 
   read_select_t                      read_select_next;
-  read_select_t                      read_staged       [       COLUMNS];
-  logic           [    PADDED_W-1:0] masked_rd_data    [         BANKS];
+  read_select_t                      read_staged        [       COLUMNS];
+  logic           [    PADDED_W-1:0] masked_rd_data     [         BANKS];
   logic           [       WIDTH-1:0] tile_rd_data;
 
   // Split addresses
@@ -117,9 +118,16 @@ module szp_ram_1r1w_macro #(
   assign read_bank  = wide_rd_addr[BANK_W+ROW_W-1:ROW_W];
   assign write_bank = wide_wr_addr[BANK_W+ROW_W-1:ROW_W];
 
-  // Stage the write for forwarding
+  // Stage the write for forwarding, dropping a write presented during reset
   always_ff @(posedge clk) begin
-    stage_valid  <= wr_en;
+    if (rst) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     stage_addr   <= wr_addr;
     stage_data   <= wr_data;
     forward_data <= stage_data;
@@ -128,17 +136,29 @@ module szp_ram_1r1w_macro #(
   // Copy the write address, one copy per group of banks
   for (genvar g = 0; g < ADDRESS_COPIES; g++) begin : g_write_address
     write_address_t next;
+    logic           next_enable;
 
     always_comb begin
-      next.enable = wr_en && (32'(write_bank) >> ADDRESS_SHIFT) == g;
+      next_enable = wr_en && (32'(write_bank) >> ADDRESS_SHIFT) == g;
       next.bank   = (ADDRESS_SHIFT > 0) ? LOCAL_W'(write_bank) : '0;
       next.row    = write_row;
     end
 
     szp_ram_copy #(
+        .WIDTH(1),
+        .RESET(1'b1)
+    ) u_enable_copy (
+        .clk(clk),
+        .rst(rst),
+        .d  (next_enable),
+        .q  (write_enable_staged[g])
+    );
+
+    szp_ram_copy #(
         .WIDTH($bits(write_address_t))
     ) u_copy (
         .clk(clk),
+        .rst(rst),
         .d  (next),
         .q  (write_staged[g])
     );
@@ -150,6 +170,7 @@ module szp_ram_1r1w_macro #(
         .WIDTH(WIDTH)
     ) u_copy (
         .clk(clk),
+        .rst(rst),
         .d  (wr_data),
         .q  (data_staged[g])
     );
@@ -174,6 +195,7 @@ module szp_ram_1r1w_macro #(
         .WIDTH($bits(read_select_t))
     ) u_copy (
         .clk(clk),
+        .rst(rst),
         .d  (read_select_next),
         .q  (read_staged[c])
     );
@@ -187,7 +209,7 @@ module szp_ram_1r1w_macro #(
     localparam int unsigned DATA_COPY = b / DATA_GROUP;
 
     logic write_select;
-    assign write_select = write_staged[ADDRESS_COPY].enable &&
+    assign write_select = write_enable_staged[ADDRESS_COPY] &&
         write_staged[ADDRESS_COPY].bank == LOCAL_W'(b % ADDRESS_GROUP);
 
     for (genvar c = 0; c < COLUMNS; c++) begin : g_column

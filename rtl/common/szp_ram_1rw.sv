@@ -6,6 +6,7 @@ module szp_ram_1rw #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    input  logic              rst,
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -26,6 +27,7 @@ module szp_ram_1rw #(
         .WIDTH(WIDTH)
     ) u_macro (
         .clk  (clk),
+        .rst  (rst),
         .en   (en),
         .we   (we),
         .addr (addr),
@@ -38,10 +40,11 @@ module szp_ram_1rw #(
     // --no-implicit-memories to keep pipeline arrays as flops.
     (* ram_style = "block" *) logic [WIDTH-1:0] mem[DEPTH];
 
-    // Write the row from a plain always block. The random fill below also
-    // writes the array, and always_ff allows only one writer.
+    // Write the row from a plain always block, dropping a write presented during
+    // reset. The random fill below also writes the array, and always_ff allows
+    // only one writer.
     always @(posedge clk) begin
-      if (en && we) begin
+      if (en && we && !rst) begin
         mem[addr] <= wdata;
       end
     end

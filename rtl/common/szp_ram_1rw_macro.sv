@@ -6,6 +6,7 @@ module szp_ram_1rw_macro #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    input  logic              rst,
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -51,6 +52,7 @@ module szp_ram_1rw_macro #(
   localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
   localparam int unsigned TREE_LEVELS = $clog2(BANKS);
 
+  logic                    write;
   logic [BANK_W+ROW_W-1:0] wide_addr;
   logic [       ROW_W-1:0] row;
   logic [      BANK_W-1:0] bank;
@@ -67,8 +69,11 @@ module szp_ram_1rw_macro #(
     padded_wdata[WIDTH-1:0] = wdata;
   end
 
-  assign row  = wide_addr[ROW_W-1:0];
-  assign bank = wide_addr[BANK_W+ROW_W-1:ROW_W];
+  assign row   = wide_addr[ROW_W-1:0];
+  assign bank  = wide_addr[BANK_W+ROW_W-1:ROW_W];
+
+  // Drop a write presented during reset, as the other views do
+  assign write = we && !rst;
 
   // Decode the read bank
   always_comb begin
@@ -83,6 +88,7 @@ module szp_ram_1rw_macro #(
         .WIDTH(BANKS)
     ) u_copy (
         .clk(clk),
+        .rst(rst),
         .d  (read_select_next),
         .q  (read_staged[c])
     );
@@ -105,7 +111,7 @@ module szp_ram_1rw_macro #(
         fakeram7_2048x39 u_ram (
             .clk    (clk),
             .ce_in  (select),
-            .we_in  (we),
+            .we_in  (write),
             .addr_in(row),
             .wd_in  (column_wdata),
             .rd_out (column_rdata)
@@ -114,7 +120,7 @@ module szp_ram_1rw_macro #(
         fakeram7_256x256 u_ram (
             .clk    (clk),
             .ce_in  (select),
-            .we_in  (we),
+            .we_in  (write),
             .addr_in(row),
             .wd_in  (column_wdata),
             .rd_out (column_rdata)
@@ -123,7 +129,7 @@ module szp_ram_1rw_macro #(
         fakeram7_256x32 u_ram (
             .clk    (clk),
             .ce_in  (select),
-            .we_in  (we),
+            .we_in  (write),
             .addr_in(row),
             .wd_in  (column_wdata),
             .rd_out (column_rdata)
@@ -132,7 +138,7 @@ module szp_ram_1rw_macro #(
         fakeram7_128x64 u_ram (
             .clk    (clk),
             .ce_in  (select),
-            .we_in  (we),
+            .we_in  (write),
             .addr_in(row),
             .wd_in  (column_wdata),
             .rd_out (column_rdata)

@@ -83,6 +83,7 @@ module szp_config_limit_table
         .WIDTH(ROW_W)
     ) u_ram (
         .clk(clk),
+        .rst(rst),
         .en(ram_enable[v]),
         .we(ram_write[v]),
         .addr(ram_index),

@@ -120,6 +120,7 @@ module szp_decision
       .WIDTH(CARRY_W)
   ) u_carry (
       .clk    (clk),
+      .rst    (rst),
       .rd_en  (ord_valid_q[STAGE_LEDGER]),
       .rd_addr(cycle - CARRY_ADDR_W'(STAGE_LEDGER)),
       .rd_data(carry_read),

@@ -151,6 +151,7 @@ module szp_exposure_ledger
       .WIDTH($bits(account_order_t))
   ) u_account_order (
       .clk(clk),
+      .rst(rst),
       .rd_en_a(account_read[0]),
       .rd_addr_a(account_index[0]),
       .rd_data_a(account_order_read[0]),
@@ -167,6 +168,7 @@ module szp_exposure_ledger
       .WIDTH($bits(account_exec_t))
   ) u_account_exec (
       .clk(clk),
+      .rst(rst),
       .rd_en_a(account_read[0]),
       .rd_addr_a(account_index[0]),
       .rd_data_a(account_exec_read[0]),
@@ -184,6 +186,7 @@ module szp_exposure_ledger
       .WIDTH($bits(position_order_row_t))
   ) u_position_order (
       .clk(clk),
+      .rst(rst),
       .rd_en_a(position_read[0]),
       .rd_addr_a(position_index[0]),
       .rd_data_a(position_order_read[0]),
@@ -200,6 +203,7 @@ module szp_exposure_ledger
       .WIDTH($bits(position_exec_row_t))
   ) u_position_exec (
       .clk(clk),
+      .rst(rst),
       .rd_en_a(position_read[0]),
       .rd_addr_a(position_index[0]),
       .rd_data_a(position_exec_read[0]),
@@ -216,6 +220,7 @@ module szp_exposure_ledger
       .WIDTH(1)
   ) u_order_tag (
       .clk(clk),
+      .rst(rst),
       .rd_en(order_tag_read),
       .rd_addr(position_exec_index),
       .rd_data(order_tag_ram),
@@ -229,6 +234,7 @@ module szp_exposure_ledger
       .WIDTH(1)
   ) u_exec_tag (
       .clk(clk),
+      .rst(rst),
       .rd_en(exec_tag_read),
       .rd_addr(position_order_index),
       .rd_data(exec_tag_ram),

@@ -227,6 +227,7 @@ module szp_kill_verdict
       .WIDTH(1)
   ) u_accounts (
       .clk    (clk),
+      .rst    (rst),
       .rd_en  (governed),
       .rd_addr(slot.ord.account[ACCOUNT_W-1:0]),
       .rd_data(table_killed),
@@ -241,6 +242,7 @@ module szp_kill_verdict
       .WIDTH(1)
   ) u_report_accounts (
       .clk    (clk),
+      .rst    (rst),
       .rd_en  (report_governed),
       .rd_addr(slot.exe.account[ACCOUNT_W-1:0]),
       .rd_data(report_table_killed),

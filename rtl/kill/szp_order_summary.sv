@@ -176,6 +176,7 @@ module szp_order_summary
         .WIDTH(ORDER_ROW_W)
     ) u_order (
         .clk      (clk),
+        .rst      (rst),
         .rd_en_a  (order_place.valid && order_place.bank == BANK_W'(bank)),
         .rd_addr_a(order_place.row),
         .rd_data_a(order_read[bank]),
@@ -192,6 +193,7 @@ module szp_order_summary
         .WIDTH(ROW_HANDLES)
     ) u_exec (
         .clk      (clk),
+        .rst      (rst),
         .rd_en_a  (exec_place.valid && exec_place.bank == BANK_W'(bank)),
         .rd_addr_a(exec_place.row),
         .rd_data_a(exec_read[bank]),

@@ -125,6 +125,7 @@ module szp_cuckoo_core
           .WIDTH(ENTRY_W)
       ) u_ram (
           .clk    (clk),
+          .rst    (rst),
           .rd_en  (read_enable[0][slot/BUCKET_SLOTS]),
           .rd_addr(read_row[0][slot/BUCKET_SLOTS]),
           .rd_data(read_data[0][slot]),
@@ -138,6 +139,7 @@ module szp_cuckoo_core
           .WIDTH(ENTRY_W)
       ) u_ram (
           .clk      (clk),
+          .rst      (rst),
           .rd_en_a  (read_enable[0][slot/BUCKET_SLOTS]),
           .rd_addr_a(read_row[0][slot/BUCKET_SLOTS]),
           .rd_data_a(read_data[0][slot]),

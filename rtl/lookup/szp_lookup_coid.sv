@@ -234,6 +234,7 @@ module szp_lookup_coid
       .WIDTH($bits(removed_t))
   ) u_removed (
       .clk    (clk),
+      .rst    (rst),
       .rd_en  (delete_request),
       .rd_addr(delete_request_value[GEN_W+:HANDLE_INDEX_W]),
       .rd_data(removed_data),

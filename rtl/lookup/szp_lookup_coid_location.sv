@@ -104,6 +104,7 @@ module szp_lookup_coid_location
       .WIDTH($bits(location_t))
   ) u_location (
       .clk    (clk),
+      .rst    (rst),
       .rd_en  (location_read),
       .rd_addr(location_read_index),
       .rd_data(location_data),

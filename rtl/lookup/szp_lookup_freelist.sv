@@ -50,6 +50,7 @@ module szp_lookup_freelist
       .WIDTH(2 * AI_INDEX_W)
   ) u_ram (
       .clk    (clk),
+      .rst    (rst),
       .rd_en  (read_enable),
       .rd_addr(read_pointer[ROW_W-1:0]),
       .rd_data(read_data),

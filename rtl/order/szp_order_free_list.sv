@@ -62,6 +62,7 @@ module szp_order_free_list
       .WIDTH(ENTRY_W)
   ) u_queue (
       .clk    (clk),
+      .rst    (rst),
       .rd_en  (read),
       .rd_addr(read_pointer),
       .rd_data(arriving_entry),

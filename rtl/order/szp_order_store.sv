@@ -52,6 +52,7 @@ module szp_order_store
       .WIDTH($bits(order_half_t))
   ) u_order_half (
       .clk      (clk),
+      .rst      (rst),
       .rd_en_a  (order_rd_en),
       .rd_addr_a(order_rd_index),
       .rd_data_a(order_rd_order),
@@ -68,6 +69,7 @@ module szp_order_store
       .WIDTH($bits(exec_half_t))
   ) u_exec_half (
       .clk      (clk),
+      .rst      (rst),
       .rd_en_a  (order_rd_en),
       .rd_addr_a(order_rd_index),
       .rd_data_a(order_rd_exec),

@@ -146,6 +146,7 @@ module szp_rate_account
       .WIDTH($bits(row_t))
   ) u_buckets (
       .clk(clk),
+      .rst(rst),
       .rd_en(ram_read),
       .rd_addr(ram_read_row),
       .rd_data(ram_data),

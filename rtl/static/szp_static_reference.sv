@@ -128,6 +128,7 @@ module szp_static_reference
       .WIDTH($bits(row_t))
   ) u_table (
       .clk(clk),
+      .rst(rst),
       .rd_en(read_en),
       .rd_addr(read_index),
       .rd_data(read_row),

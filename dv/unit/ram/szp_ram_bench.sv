@@ -31,6 +31,7 @@ module szp_ram_bench #(
   localparam int unsigned RELATIONS = 3;
   localparam string RELATION_NAME[RELATIONS] = '{"same address", "same tile", "other tile"};
 
+  logic              rst;
   logic              write_enable;
   logic [ADDR_W-1:0] write_addr;
   logic [ WIDTH-1:0] write_data;
@@ -45,6 +46,7 @@ module szp_ram_bench #(
         .WIDTH(WIDTH)
     ) u_dut (
         .clk  (clk),
+        .rst  (rst),
         .en   (write_enable || read_enable[0]),
         .we   (write_enable),
         .addr (write_enable ? write_addr : read_addr[0]),
@@ -58,6 +60,7 @@ module szp_ram_bench #(
         .WIDTH(WIDTH)
     ) u_dut (
         .clk    (clk),
+        .rst    (rst),
         .rd_en  (read_enable[0]),
         .rd_addr(read_addr[0]),
         .rd_data(read_data[0]),
@@ -72,6 +75,7 @@ module szp_ram_bench #(
         .WIDTH(WIDTH)
     ) u_dut (
         .clk      (clk),
+        .rst      (rst),
         .rd_en_a  (read_enable[0]),
         .rd_addr_a(read_addr[0]),
         .rd_data_a(read_data[0]),
@@ -153,6 +157,8 @@ module szp_ram_bench #(
   logic [WIDTH-1:0] expected[2];
 
   int unsigned reads_checked;
+  int unsigned reset_reads_checked;
+  logic [ADDR_W-1:0] probe_addr;
   int unsigned collisions_checked;
   int unsigned hot_addr;
 
@@ -218,11 +224,16 @@ module szp_ram_bench #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed + SEED_OFFSET));
     ports = (KIND == 2) ? 2 : 1;
+    rst = 1'b1;
     write_enable = 1'b0;
     read_enable = '{default: 1'b0};
     write_addr = '0;
     read_addr = '{default: '0};
     write_data = '0;
+
+    // Leave reset
+    repeat (3) @(negedge clk);
+    rst = 1'b0;
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -289,6 +300,43 @@ module szp_ram_bench #(
     @(negedge clk);
     write_enable = 1'b0;
     read_enable  = '{default: 1'b0};
+
+    // Present writes to a written row during reset, which must not land
+    probe_addr   = '0;
+    for (int unsigned row = DEPTH; row > 0; row--) begin
+      if (written[row-1]) probe_addr = ADDR_W'(row - 1);
+    end
+    for (int unsigned cycle = 0; cycle < 2; cycle++) begin
+      @(negedge clk);
+      rst          = 1'b1;
+      write_enable = 1'b1;
+      write_addr   = probe_addr;
+      write_data   = ~model[probe_addr];
+    end
+
+    // Read the row back after reset
+    @(negedge clk);
+    rst          = 1'b0;
+    write_enable = 1'b0;
+    for (int port = 0; port < ports; port++) begin
+      read_enable[port] = 1'b1;
+      read_addr[port]   = probe_addr;
+    end
+    @(negedge clk);
+    read_enable = '{default: 1'b0};
+    for (int port = 0; port < ports; port++) begin
+      reset_reads_checked++;
+      if (read_data[port] !== model[probe_addr]) begin
+        fail($sformatf(
+             "port %0d read %0h after a write during reset, expected %0h",
+             port,
+             read_data[port],
+             model[probe_addr]
+             ));
+      end
+    end
+
+    if (reset_reads_checked != ports) fail("no read after a write during reset");
     if (reads_checked < CYCLES / 20) fail($sformatf("only %0d reads checked", reads_checked));
     if (KIND != 0 && collisions_checked < 50) begin
       fail($sformatf("only %0d reads of a row being written", collisions_checked));
