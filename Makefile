@@ -13,7 +13,7 @@ WAIVERS    := rtl/lint/waivers.vlt
 # slang waiver: a width cast written for parameterized sizes is a no-op in some builds
 SLANG_WAIVERS := -Wno-useless-cast
 
-.PHONY: lint elab test coverage test-long synth pnr gate-sim model mutants formal clean
+.PHONY: lint elab test coverage test-long synth ram-tables pnr gate-sim model mutants formal clean
 
 # Lint every build with both tools. The RAM macro view gets slang only, because
 # Verilator takes minutes over thousands of macro instances.
@@ -51,14 +51,21 @@ coverage:
 test-long:
 	$(PYTHON) scripts/run_tests.py --list dv/tests_long.list --build-dir $(BUILD)/tests-long --jobs $(JOBS)
 
-# Synthesize and time every build on ASAP7 with the RAM macro view, keeping
-# one module per top-level unit. Needs FLOW_HOME. SYNTH_FLAGS=--speed-script
-# maps with the flow's ABC script instead of the single pass.
+# Synthesize and time every build on ASAP7 with the RAM macro view, one
+# top-level unit per Yosys process, then check the timing between units. Needs
+# FLOW_HOME. SYNTH_FLAGS=--speed-script maps with the flow's ABC script instead
+# of the single pass, and SYNTH_FLAGS=--keep-done keeps units already finished.
 SYNTH_THREADS ?= 2
 SYNTH_FLAGS ?=
 
-synth: $(addprefix synth-,$(BUILDS))
+synth: $(addprefix synth-units-,$(BUILDS))
 
+synth-units-%:
+	$(PYTHON) scripts/synth.py --build $* --units --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) \
+	  --out $(BUILD)/synth/$*-units
+
+# Synthesize a build in one Yosys process, keeping one module per top-level
+# unit. The large build does not fit in 11 GB this way.
 synth-%:
 	$(PYTHON) scripts/synth.py --build $* --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) --out $(BUILD)/synth/$*
 
@@ -68,6 +75,10 @@ synth-unit-%:
 	$(if $(UNIT),,$(error UNIT is not set, for example UNIT=szp_exposure))
 	$(PYTHON) scripts/synth.py --build $* --unit $(UNIT) --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) \
 	  --out $(BUILD)/synth/$*-$(UNIT)
+
+# Print the RAM list of doc/design.rst from both builds
+ram-tables:
+	$(PYTHON) scripts/ram_tables.py $(addprefix --build ,$(BUILDS))
 
 # Place and route one unit with the stock OpenROAD flow on ASAP7 and check its
 # reports, for example make pnr UNIT=szp_framer. Without UNIT every unit of

@@ -1135,6 +1135,287 @@ instrument limit table of the large build, with 240 tiles per version.
      - Applied in the cycle it is presented
      - As ``szp_ram_1r1w``
 
-The staged registers have no reset, like the rest of the wrapper. A write
-enable left over from power-up can write one undefined row at the first clock
-edge, which is harmless because no table assumes RAM contents after reset.
+Every wrapper takes the block reset. In the macro view it clears the staged
+write enables and the staged forward flag, so no row is written from power-up
+state, while the staged address, data and read select copies stay plain flops.
+A write presented while reset is asserted is dropped in every view, which no
+unit notices because the tables are initialized after reset.
+
+Tables
+~~~~~~
+
+The list below gives every RAM of both builds with its rows and bits, its
+wrapper's ports, the macro that the macro view picks for it and the number of
+macro tiles. A ``szp_ram_2r1w`` counts both of its arrays. Arrays of 4,096 bits
+or fewer stay flops. Rows that differ only in a generate index are folded into
+one, with their count before the shape. You can print the list again with
+``make ram-tables``, which elaborates both builds with slang and applies the
+macro view's selection rule (the fewest banks, then the least footprint).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Ports
+     - Large rows x bits
+     - Large macro
+     - Large tiles
+     - Small rows x bits
+     - Small macro
+     - Small tiles
+   * - ``u_rate.u_account.u_buckets``
+     - 1R1W
+     - 4,096 x 140
+     - ``fakeregfile_128x64``
+     - 96
+     - 256 x 140
+     - ``fakeregfile_128x64``
+     - 6
+   * - ``u_lookup.u_instr.u_core.g_slot[*].g_one.u_ram``
+     - 1R1W
+     - 8 x 8,192 x 49
+     - ``fakeregfile_128x64``
+     - 512
+     - 8 x 1,024 x 49
+     - ``fakeregfile_128x64``
+     - 64
+   * - ``u_lookup.u_coid.u_core.g_slot[*].g_one.u_ram``
+     - 1R1W
+     - 8 x 16,384 x 91
+     - ``fakeregfile_128x64``
+     - 2,048
+     - 8 x 2,048 x 91
+     - ``fakeregfile_128x64``
+     - 256
+   * - ``u_lookup.u_coid.u_location.u_location``
+     - 1R1W
+     - 65,536 x 26
+     - ``fakeregfile_128x64``
+     - 512
+     - 8,192 x 23
+     - ``fakeregfile_128x64``
+     - 64
+   * - ``u_lookup.u_coid.u_removed``
+     - 1R1W
+     - 65,536 x 9
+     - ``fakeregfile_128x64``
+     - 512
+     - 8,192 x 9
+     - ``fakeregfile_128x64``
+     - 64
+   * - ``u_lookup.u_ai.u_core.g_slot[*].g_two.u_ram``
+     - 2R1W
+     - 8 x 16,384 x 66
+     - ``fakeregfile_128x64``
+     - 4,096
+     - 8 x 2,048 x 66
+     - ``fakeregfile_128x64``
+     - 512
+   * - ``u_lookup.u_ai.u_freelist.u_ram``
+     - 1R1W
+     - 32,768 x 34
+     - ``fakeregfile_128x64``
+     - 256
+     - 4,096 x 34
+     - ``fakeregfile_128x64``
+     - 32
+   * - ``u_static.u_reference.u_table``
+     - 1R1W
+     - 32,768 x 129
+     - ``fakeregfile_128x64``
+     - 768
+     - 4,096 x 129
+     - ``fakeregfile_128x64``
+     - 96
+   * - ``u_order_table.u_store.u_order_half``
+     - 2R1W
+     - 65,536 x 449
+     - ``fakeregfile_128x64``
+     - 8,192
+     - 8,192 x 449
+     - ``fakeregfile_128x64``
+     - 1,024
+   * - ``u_order_table.u_store.u_exec_half``
+     - 2R1W
+     - 65,536 x 174
+     - ``fakeregfile_128x64``
+     - 3,072
+     - 8,192 x 174
+     - ``fakeregfile_128x64``
+     - 384
+   * - ``u_order_table.u_free_list.u_queue``
+     - 1R1W
+     - 65,536 x 24
+     - ``fakeregfile_128x64``
+     - 512
+     - 8,192 x 21
+     - ``fakeregfile_128x64``
+     - 64
+   * - ``u_exposure.u_ledger.u_account_order``
+     - 2R1W
+     - 4,096 x 208
+     - ``fakeregfile_128x64``
+     - 256
+     - 256 x 208
+     - ``fakeregfile_128x64``
+     - 16
+   * - ``u_exposure.u_ledger.u_account_exec``
+     - 2R1W
+     - 4,096 x 416
+     - ``fakeregfile_128x64``
+     - 448
+     - 256 x 416
+     - ``fakeregfile_128x64``
+     - 28
+   * - ``u_exposure.u_ledger.u_position_order``
+     - 2R1W
+     - 65,536 x 133
+     - ``fakeregfile_128x64``
+     - 3,072
+     - 8,192 x 133
+     - ``fakeregfile_128x64``
+     - 384
+   * - ``u_exposure.u_ledger.u_position_exec``
+     - 2R1W
+     - 65,536 x 303
+     - ``fakeregfile_128x64``
+     - 5,120
+     - 8,192 x 303
+     - ``fakeregfile_128x64``
+     - 640
+   * - ``u_exposure.u_ledger.u_order_tag``
+     - 1R1W
+     - 65,536 x 1
+     - ``fakeregfile_128x64``
+     - 512
+     - 8,192 x 1
+     - ``fakeregfile_128x64``
+     - 64
+   * - ``u_exposure.u_ledger.u_exec_tag``
+     - 1R1W
+     - 65,536 x 1
+     - ``fakeregfile_128x64``
+     - 512
+     - 8,192 x 1
+     - ``fakeregfile_128x64``
+     - 64
+   * - ``u_decision.u_carry``
+     - 1R1W
+     - 16 x 390
+     - ``fakeregfile_32x46``
+     - 9
+     - 16 x 390
+     - ``fakeregfile_32x46``
+     - 9
+   * - ``u_kill.u_verdict.u_accounts``
+     - 1R1W
+     - 4,096 x 1
+     - flops
+     - 0
+     - 256 x 1
+     - flops
+     - 0
+   * - ``u_kill.u_verdict.u_report_accounts``
+     - 1R1W
+     - 4,096 x 1
+     - flops
+     - 0
+     - 256 x 1
+     - flops
+     - 0
+   * - ``u_kill.u_summary.g_bank[*].u_order``
+     - 2R1W
+     - 16 x 128 x 736
+     - ``fakeregfile_128x64``
+     - 384
+     - 16 x 16 x 608
+     - ``fakeregfile_32x46``
+     - 448
+   * - ``u_kill.u_summary.g_bank[*].u_exec``
+     - 2R1W
+     - 16 x 128 x 32
+     - flops
+     - 0
+     - 16 x 16 x 32
+     - flops
+     - 0
+   * - ``u_config.u_account.g_version[*].u_ram``
+     - 1RW
+     - 2 x 4,096 x 548
+     - ``fakeram7_2048x39``
+     - 60
+     - 2 x 256 x 548
+     - ``fakeram7_256x256``
+     - 6
+   * - ``u_config.u_instrument.g_version[*].u_ram``
+     - 1RW
+     - 2 x 32,768 x 576
+     - ``fakeram7_2048x39``
+     - 480
+     - 2 x 4,096 x 576
+     - ``fakeram7_2048x39``
+     - 60
+   * - ``u_config.u_session.g_version[*].u_ram``
+     - 1RW
+     - 2 x 4 x 128
+     - flops
+     - 0
+     - 2 x 2 x 128
+     - flops
+     - 0
+   * - ``u_config.u_global.g_version[*].u_ram``
+     - 1RW
+     - 2 x 2 x 160
+     - flops
+     - 0
+     - 2 x 2 x 160
+     - flops
+     - 0
+   * - ``u_audit.u_carry``
+     - 1R1W
+     - 16 x 417
+     - ``fakeregfile_32x46``
+     - 10
+     - 16 x 417
+     - ``fakeregfile_32x46``
+     - 10
+   * - ``u_audit.u_fifo.g_bank[*].u_bank.g_ram.u_ram``
+     - 1R1W
+     - 2 x 56 x 512
+     - ``fakeregfile_64x64``
+     - 16
+     - 2 x 56 x 512
+     - ``fakeregfile_64x64``
+     - 16
+   * - ``u_audit.u_counters.u_order_counts``
+     - 1R1W
+     - 4,096 x 416
+     - ``fakeregfile_128x64``
+     - 224
+     - 256 x 416
+     - ``fakeregfile_128x64``
+     - 14
+   * - ``u_audit.u_counters.u_exec_counts``
+     - 2R1W
+     - 4,096 x 96
+     - ``fakeregfile_128x64``
+     - 128
+     - 256 x 96
+     - ``fakeregfile_128x64``
+     - 8
+   * - Total
+     -  
+     -  
+     -  
+     - 31,807
+     -  
+     -  
+     - 4,333
+
+The read multiplexer of a tiled array is an AND-OR over its banks. A
+65,536-row array on 128-row tiles is 512 banks deep, which gives a tree of nine
+OR levels after the AND with the bank select, for every bit of every read
+port. The order table of the large build is the largest reader. Each of its
+two read addresses goes to one array of both halves, 4,096 tiles of the order
+half and 1,536 of the execution half, so every address bit reaches 5,632 macro
+pins.

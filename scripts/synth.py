@@ -14,6 +14,28 @@ ROOT = Path(__file__).resolve().parent.parent
 
 CLOCK_PS = 2560
 
+# Top-level instances timed one per Yosys process. Every other instance
+# repeats one of these with only its session index changed.
+UNITS = [
+    "u_decision",
+    "u_issue",
+    "g_session[0].u_order_framer",
+    "g_session[0].u_execution_framer",
+    "u_reference_framer",
+    "g_session[0].u_egress",
+    "g_session[0].u_egress_cancel",
+    "u_rate",
+    "u_static",
+    "u_kill",
+    "u_audit",
+    "u_exec",
+    "u_exposure",
+    "u_config",
+    "u_order_table",
+    "u_lookup",
+]
+SESSION = re.compile(r"g_session\[\d+\]")
+
 # Share of the period taken outside a unit, before each input and after each output
 UNIT_IO_SHARE = 0.25
 
@@ -95,6 +117,32 @@ def distinct(rows):
     return kept
 
 
+def hierarchy_totals(modules, name):
+    """Return cells, area and macros of a module and everything below it."""
+    module = modules[f"\\{name}"] if f"\\{name}" in modules else modules[name]
+    cells = 0
+    area = float(module.get("area", 0.0))
+    macros = 0
+    for cell_type, count in module.get("num_cells_by_type", {}).items():
+        if f"\\{cell_type}" in modules or cell_type in modules:
+            below = hierarchy_totals(modules, cell_type)
+            cells += count * below[0]
+            area += count * below[1]
+            macros += count * below[2]
+        else:
+            cells += count
+            macros += count if cell_type.startswith("fake") else 0
+    return cells, area, macros
+
+
+def read_statistics(out):
+    """Return the Yosys statistics and the name of the synthesized design."""
+    text = (out / "stat.json").read_text()
+    stat = json.loads(text[text.find("{"):])
+    design = (out / "design.txt").read_text().strip()
+    return stat, design
+
+
 def read_totals(path):
     totals = {}
     for line in path.read_text().splitlines():
@@ -126,6 +174,12 @@ def main():
     parser.add_argument("--unit", default="",
                         help="synthesize one instance, given by path (u_exposure.u_ledger) or "
                         "by module (szp_exposure, its first instance)")
+    parser.add_argument("--units", action="store_true",
+                        help="synthesize every top-level unit in turn, each in its own Yosys "
+                        "process, and check the timing between units")
+    parser.add_argument("--keep-done", action="store_true",
+                        help="with --units, keep the reports of units that an earlier run finished")
+    parser.add_argument("--rtlil", default="", help=argparse.SUPPRESS)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--paths", type=int, default=10, help="worst paths to print")
     parser.add_argument("--root", default=str(ROOT), help="tree to synthesize")
@@ -156,18 +210,9 @@ def main():
     repair = not args.no_repair
 
     out = Path(args.out).resolve()
-    if args.summary_only:
-        return summarize(args, out, repair)
-    out.mkdir(parents=True, exist_ok=True)
-    for stale in out.glob("*"):
-        if stale.is_file():
-            stale.unlink()
-
-    # Constrain a unit's ports
     sdc = ROOT / "syn" / "szp_gate.sdc"
     if args.unit:
         sdc = out / "unit.sdc"
-        sdc.write_text(UNIT_SDC.format(period=CLOCK_PS, share=UNIT_IO_SHARE))
 
     root = Path(args.root).resolve()
     env = dict(os.environ)
@@ -175,6 +220,8 @@ def main():
         "SZP_ROOT": str(ROOT),
         "SZP_TOP": "szp_gate",
         "SZP_UNIT": args.unit,
+        "SZP_SPLIT": "",
+        "SZP_RTLIL": args.rtlil,
         "SZP_FILELIST": f"rtl/szp_{args.build}.f",
         "SZP_OUT": str(out),
         "SZP_THREADS": str(args.threads),
@@ -193,6 +240,18 @@ def main():
         "SZP_ABC_SCRIPT": str(Path(flow) / "scripts" / "abc_speed.script") if args.speed_script else "",
         "SZP_SDC": str(sdc),
     })
+    if args.units:
+        return run_units(args, out, repair, env, root)
+    if args.summary_only:
+        return summarize(args, out, repair)
+    out.mkdir(parents=True, exist_ok=True)
+    for stale in out.glob("*"):
+        if stale.is_file():
+            stale.unlink()
+
+    # Constrain a unit's ports
+    if args.unit:
+        sdc.write_text(UNIT_SDC.format(period=CLOCK_PS, share=UNIT_IO_SHARE))
 
     # Synthesize
     mapping = "flow ABC speed script" if args.speed_script else "single-pass ABC script"
@@ -253,19 +312,23 @@ def summarize(args, out, repair):
     if missing:
         return fail(f"no {' '.join(missing)} in {out}")
 
-    # Read the cell statistics, which follow the Liberty read messages
-    text = (out / "stat.json").read_text()
-    stat = json.loads(text[text.find("{"):])
-    design = stat.get("design", {})
-    cells = design.get("num_cells")
-    area = design.get("area")
-    by_type = design.get("num_cells_by_type", {})
-    macros = sum(count for name, count in by_type.items() if name.startswith("fake"))
-    if cells is None or area is None:
-        return fail("the statistics hold no cell count or area")
+    # Count cells, area and macros through the kept modules
+    stat, design = read_statistics(out)
+    modules = stat.get("modules", {})
+    if f"\\{design}" not in modules:
+        return fail(f"the statistics hold no module {design}")
+    cells, area, macros = hierarchy_totals(modules, design)
     subject = f"unit {args.unit}" if args.unit else f"{args.build} build"
-    print(f"synth: {subject}: {cells} cells, area {float(area):.0f} um^2, "
+    print(f"synth: {subject}: {cells} cells, area {area:.0f} um^2, "
           f"{macros} macros", flush=True)
+    if not args.unit:
+        print("synth: cells, area and macros by top-level instance")
+        top = modules[f"\\{design}"]
+        for cell_type, count in sorted(top.get("num_cells_by_type", {}).items()):
+            if f"\\{cell_type}" in modules:
+                unit_cells, unit_area, unit_macros = hierarchy_totals(modules, cell_type)
+                print(f"  {cell_type:48} {unit_cells:9} cells {unit_area:11.0f} um^2 "
+                      f"{unit_macros:6} macros")
 
     # Report both timings
     if not print_timing("as mapped, no buffering", out, "timing", args):
@@ -279,6 +342,251 @@ def summarize(args, out, repair):
         if not print_timing("after repair_design", out, "repaired", args):
             return fail("the repaired timing report holds no worst slack or no path")
     return 0
+
+
+def unit_folder(path):
+    return re.sub(r"\W+", "_", path).strip("_")
+
+
+def unit_figures(out):
+    """Return the figures of one unit run, or None when a report is missing."""
+    names = ["stat.json", "design.txt", "timing_totals.txt", "repaired_totals.txt",
+             "timing_ports.txt", "repaired_ports.txt", "repaired_macro_pins.txt"]
+    if any(not (out / name).exists() for name in names):
+        return None
+    stat, design = read_statistics(out)
+    cells, area, macros = hierarchy_totals(stat.get("modules", {}), design)
+    mapped = read_totals(out / "timing_totals.txt")
+    repaired = read_totals(out / "repaired_totals.txt")
+    if any(key not in totals for totals in (mapped, repaired) for key in ("wns", "failing")):
+        return None
+    return {"design": design, "cells": cells, "area": area, "macros": macros,
+            "mapped": mapped, "repaired": repaired}
+
+
+def read_ports(path):
+    """Return the worst slack of each port bit, None where no path is constrained."""
+    ports = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) != 3 or words[0] not in ("input", "output"):
+            raise ValueError(f"unparsed line in {path}: {line}")
+        if words[2] == "none":
+            ports[words[1]] = None
+            continue
+        try:
+            slack = float(words[2])
+        except ValueError:
+            raise ValueError(f"unparsed slack in {path}: {line}") from None
+        ports[words[1]] = None if abs(slack) > 1e9 else slack
+    return ports
+
+
+def run_units(args, out, repair, env, root):
+    out.mkdir(parents=True, exist_ok=True)
+    status = 0
+    pending = [] if args.summary_only else \
+        [path for path in UNITS if not (args.keep_done and unit_figures(out / unit_folder(path)))]
+
+    # Elaborate the build once and write each unit to its own file
+    split = out / "split"
+    if pending:
+        split.mkdir(exist_ok=True)
+        for stale in split.glob("*"):
+            stale.unlink()
+        files = []
+        for path in pending:
+            files += [path, str(split / f"{unit_folder(path)}.il")]
+        split_env = dict(env, SZP_OUT=str(out), SZP_SPLIT=" ".join(files))
+        print(f"synth: {args.build} build, elaborating once for {len(pending)} units", flush=True)
+        if run("Yosys elaboration", ["yosys", "-q", "-l", str(out / "split.log"), "-c",
+                                     str(ROOT / "syn" / "szp_synth.tcl")],
+               out / "split.out", split_env, root):
+            return fail(f"Yosys stopped, see {out / 'split.log'}")
+
+    # Synthesize and time each unit in its own process
+    for index, path in enumerate(UNITS):
+        unit_out = out / unit_folder(path)
+        if path not in pending:
+            continue
+        print(f"synth: unit {index + 1} of {len(UNITS)}, {path}", flush=True)
+        command = [sys.executable, __file__, "--build", args.build, "--unit", path,
+                   "--rtlil", str(split / f"{unit_folder(path)}.il"),
+                   "--out", str(unit_out), "--threads", str(args.threads),
+                   "--paths", str(args.paths), "--root", args.root]
+        if args.speed_script:
+            command.append("--speed-script")
+        if not repair:
+            command.append("--no-repair")
+        if subprocess.run(command).returncode:
+            print(f"synth: unit {path} stopped", flush=True)
+            status = 1
+
+    # Tabulate the units
+    rows = []
+    figures = {}
+    for path in UNITS:
+        unit = unit_figures(out / unit_folder(path))
+        if unit is None:
+            print(f"synth: FAILED, unit {path} has no complete reports in "
+                  f"{out / unit_folder(path)}", flush=True)
+            status = 1
+            continue
+        figures[path] = unit
+        rows.append(f"{path:34} {unit['design']:18} {unit['cells']:9} {unit['macros']:6} "
+                    f"{unit['area']:11.0f} {unit['mapped']['wns']:>10} "
+                    f"{unit['mapped']['failing']:>7} {unit['repaired']['wns']:>10} "
+                    f"{unit['repaired']['failing']:>7}")
+    header = (f"{'instance':34} {'module':18} {'cells':>9} {'macros':>6} {'area um^2':>11} "
+              f"{'mapped ps':>10} {'failing':>7} {'buffered':>10} {'failing':>7}")
+    table = "\n".join([header] + rows)
+    (out / "units.txt").write_text(table + "\n")
+    print(f"synth: {args.build} build by unit, worst slack as mapped and after buffering, "
+          f"clock {CLOCK_PS} ps, ports budgeted {UNIT_IO_SHARE:.0%} of the period")
+    print(table, flush=True)
+    for path, unit in figures.items():
+        if float(unit["repaired"]["wns"]) < 0:
+            status = 1
+
+    # Check the connections between units
+    if len(figures) != len(UNITS):
+        print("synth: FAILED, the timing between units needs every unit", flush=True)
+        return 1
+    try:
+        if check_connections(out, figures):
+            status = 1
+    except (OSError, ValueError, KeyError) as error:
+        return fail(f"the timing between units could not be checked: {error}")
+    if status:
+        print("synth: FAILED, a unit or a connection misses the clock or has no report", flush=True)
+    return status
+
+
+def check_connections(out, figures):
+    """Check every connection between units against one period. Return 1 on a miss."""
+    # Read how the top connects its units
+    top_json = out / "top.json"
+    netlist = json.loads(top_json.read_text())
+    top = netlist["modules"]["szp_gate"]
+
+    ports = {}
+    for path in figures:
+        ports[path] = {"mapped": read_ports(out / unit_folder(path) / "timing_ports.txt"),
+                       "buffered": read_ports(out / unit_folder(path) / "repaired_ports.txt")}
+
+    # Find the timed run of each instance
+    def timed(cell_type):
+        match = re.match(r"^\\?\w+\$szp_gate\.(.+)$", cell_type)
+        if not match:
+            return None
+        path = match.group(1)
+        if path in figures:
+            return path
+        if SESSION.sub("g_session[0]", path) in figures:
+            return SESSION.sub("g_session[0]", path)
+        raise KeyError(f"no timed run for the instance {path}")
+
+    def bit_name(port, index, width):
+        return f"{port}[{index}]" if width > 1 else port
+
+    # Index drivers and loads of every net bit
+    drivers = {}
+    loads = {}
+    glue = []
+    for name, cell in top["cells"].items():
+        path = timed(cell["type"])
+        directions = cell.get("port_directions", {})
+        for port, bits in cell["connections"].items():
+            if path is not None and port in ("clk", "rst"):
+                continue
+            direction = directions.get(port)
+            if direction not in ("input", "output"):
+                raise KeyError(f"cell {name} has no direction for {port}")
+            names = [None] * len(bits)
+            if path is not None:
+                names = [bit_name(port, index, len(bits)) for index in range(len(bits))]
+                known = ports[path]["buffered"]
+                if any(bit not in known for bit in names):
+                    names = [f"{port}[{index}]" for index in range(len(bits))]
+                if any(bit not in known for bit in names):
+                    raise KeyError(f"port {port} of {name} is not in the reports of {path}")
+            for bit, bit_label in zip(bits, names):
+                if isinstance(bit, str):
+                    continue
+                endpoint = (name, path, bit_label)
+                if direction == "output":
+                    drivers[bit] = endpoint
+                else:
+                    loads.setdefault(bit, []).append(endpoint)
+        if path is None:
+            inputs = [bit for port, bits in cell["connections"].items()
+                      if directions.get(port) == "input" for bit in bits if not isinstance(bit, str)]
+            outputs = [bit for port, bits in cell["connections"].items()
+                       if directions.get(port) == "output" for bit in bits if not isinstance(bit, str)]
+            glue.append((name, inputs, outputs))
+    through = {}
+    for name, inputs, outputs in glue:
+        for bit in inputs:
+            through.setdefault(bit, set()).update(outputs)
+
+    # Follow each unit output through top-level glue to the unit inputs it reaches
+    share = 2 * UNIT_IO_SHARE * CLOCK_PS
+    results = []
+    unconstrained = 0
+    for bit, (driver_name, driver_path, driver_port) in drivers.items():
+        if driver_path is None:
+            continue
+        seen = {bit}
+        frontier = [bit]
+        while frontier:
+            current = frontier.pop()
+            for load_name, load_path, load_port in loads.get(current, []):
+                if load_path is None:
+                    for following in through.get(current, ()):
+                        if following not in seen:
+                            seen.add(following)
+                            frontier.append(following)
+                    continue
+                slacks = []
+                for view in ("mapped", "buffered"):
+                    # An input left unconnected as mapped stays so after buffering
+                    launch = ports[driver_path][view][driver_port]
+                    capture = ports[load_path][view][load_port]
+                    if ports[load_path]["mapped"][load_port] is None:
+                        capture = None
+                    slacks.append(None if launch is None or capture is None
+                                  else launch + capture - share)
+                if slacks[1] is None:
+                    unconstrained += 1
+                    continue
+                results.append((slacks[1], slacks[0], f"{driver_name}/{driver_port}",
+                                f"{load_name}/{load_port}"))
+    if not results:
+        raise ValueError("no constrained connection between units was found")
+
+    # Report the connections, worst first
+    results.sort(key=lambda row: row[0])
+    lines = [f"{buffered:9.1f} {'-' if mapped is None else f'{mapped:.1f}':>9}  {start}  ->  {end}"
+             for buffered, mapped, start, end in results]
+    (out / "connections.txt").write_text(
+        "# slack after buffering, slack as mapped, driving and receiving port bit\n"
+        + "\n".join(lines) + "\n")
+    failing = [row for row in results if row[0] < 0]
+    print(f"synth: timing between units: {len(results)} port-bit connections, "
+          f"{unconstrained} with no constrained path at one end, worst slack "
+          f"{results[0][0]:.1f} ps after buffering, {len(failing)} failing")
+    print("synth: timing between units: each slack adds the two ends' port slacks and takes "
+          f"back their {share:.0f} ps of port budget; top-level glue and wires are not timed")
+    shown = set()
+    for buffered, mapped, start, end in results:
+        key = (INDEX.sub("[*]", start), INDEX.sub("[*]", end))
+        if key in shown:
+            continue
+        shown.add(key)
+        print(f"  {buffered:9.1f}  {start}  ->  {end}")
+        if len(shown) == 10:
+            break
+    return 1 if failing else 0
 
 
 if __name__ == "__main__":

@@ -48,3 +48,51 @@ if {$::env(SZP_UNIT) eq ""} {
   report_checks -from [delete_from_list [all_inputs] [get_ports clk]] -path_delay max \
     -group_path_count 100 -endpoint_path_count 1 -format summary >> $out/${prefix}_units.txt
 }
+
+if {$::env(SZP_UNIT) ne ""} {
+  # Report the worst slack of every port bit, for the timing between units
+  set report [open $out/${prefix}_ports.txt w]
+  foreach port [concat [all_inputs] [all_outputs]] {
+    set name [get_full_name $port]
+    if {$name eq "clk" || $name eq "rst"} {
+      continue
+    }
+    # An input that drives nothing has no slack of its own
+    set direction [get_property $port direction]
+    set slack [get_property $port slack_max]
+    set net [get_nets -quiet [get_full_name $port]]
+    if {$direction eq "input" && ($net eq "" || [llength [get_pins -quiet -of_objects $net]] == 0)} {
+      set slack none
+    }
+    puts $report "$direction $name $slack"
+  }
+  close $report
+
+  # Report the worst slack of each macro pin kind
+  set kinds [dict create]
+  foreach instance [get_cells *] {
+    if {![string match fake* [get_property $instance ref_name]]} {
+      continue
+    }
+    foreach pin [get_pins -of_objects $instance -filter "direction == input"] {
+      set kind [get_property $pin lib_pin_name]
+      regsub {\[\d+\]$} $kind {} kind
+      set slack [get_property $pin slack_max]
+      if {[string match *clk $kind] || ![string is double -strict $slack] || $slack > 1e9} {
+        continue
+      }
+      if {[dict exists $kinds $kind]} {
+        lassign [dict get $kinds $kind] worst pins failing
+      } else {
+        lassign [list $slack 0 0] worst pins failing
+      }
+      dict set kinds $kind [list [expr {min($worst, $slack)}] [incr pins] \
+        [expr {$failing + ($slack < 0)}]]
+    }
+  }
+  set report [open $out/${prefix}_macro_pins.txt w]
+  dict for {kind entry} $kinds {
+    puts $report "$kind [format %.1f [lindex $entry 0]] [lindex $entry 1] [lindex $entry 2]"
+  }
+  close $report
+}

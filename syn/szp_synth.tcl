@@ -23,51 +23,106 @@ foreach lib $macro_libs {
   lappend blackboxes --blackboxed-module [file rootname [file tail $lib]]
 }
 
-# Elaborate with the macro view, one module per instance
-read_slang -D SYNTHESIS --ignore-assertions --no-implicit-memories --threads $::env(SZP_THREADS) \
-  -f $::env(SZP_FILELIST) -f syn/szp_ram_macros.f {*}$blackboxes --keep-hierarchy --top $top
-setattr -unset init
-hierarchy -check -top $top
-
-# Name each instance module after its path
-# slang names them module$top.path, and the brackets of generate indices would
-# be read as wildcards by every later selection, so only word characters are kept.
-tee -q -o $out/modules.txt ls
-set handle [open $out/modules.txt]
-set listing [read $handle]
-close $handle
-set paths [dict create]
-foreach line [split $listing "\n"] {
-  if {[regexp {^\s+(\w+)\$(\w+)\.(\S+)$} $line -> base root path] && $root eq $top} {
-    set name "${base}__[regsub -all {\W+} $path _]"
-    yosys rename [string trim $line] $name
-    chtype -map [string trim $line] $name
-    dict set paths $name [list $base $path]
-  }
+if {$::env(SZP_RTLIL) ne ""} {
+  # Read a unit that an earlier elaboration split off
+  read_rtlil -overwrite $::env(SZP_RTLIL)
+} else {
+  # Elaborate with the macro view, one module per instance
+  read_slang -D SYNTHESIS --ignore-assertions --no-implicit-memories --threads $::env(SZP_THREADS) \
+    -f $::env(SZP_FILELIST) -f syn/szp_ram_macros.f {*}$blackboxes --keep-hierarchy --top $top
+  setattr -unset init
+  hierarchy -check -top $top
 }
 
-if {$unit ne ""} {
-  # Keep the named instance or the first instance of the named module
+# List the instance modules
+# slang names them module$top.path, and the brackets of generate indices would
+# be read as wildcards by every later selection, so only word characters are kept.
+proc instance_modules {out top} {
+  tee -q -o $out/modules.txt ls
+  set handle [open $out/modules.txt]
+  set listing [read $handle]
+  close $handle
+  set found {}
+  foreach line [split $listing "\n"] {
+    if {[regexp {^\s+(\w+)\$(\w+)\.(\S+)$} $line -> base root path] && $root eq $top} {
+      lappend found [list [string trim $line] $base $path "${base}__[regsub -all {\W+} $path _]"]
+    }
+  }
+  return $found
+}
+
+proc rename_module {old new} {
+  yosys rename $old $new
+  chtype -map $old $new
+}
+
+# Keep one unit below its own module name, dropping the rest of the design
+proc keep_unit {out top unit} {
   set picked {}
-  foreach name [lsort [dict keys $paths]] {
-    lassign [dict get $paths $name] base path
+  foreach entry [lsort -index 3 [instance_modules $out $top]] {
+    lassign $entry name base path
     if {$base eq $unit || $path eq $unit} {
-      set picked $name
+      set picked $entry
       break
     }
   }
   if {$picked eq ""} {
     error "no module or instance $unit below $top"
   }
+  lassign $picked name base path
   puts "synth: unit $base, instance $top.$path"
+  rename_module $name $base
+  hierarchy -top $base
+  foreach entry [instance_modules $out $top] {
+    rename_module [lindex $entry 0] [lindex $entry 3]
+  }
+  return $base
+}
 
-  # Flatten the unit below its own module name
-  yosys rename $picked $base
-  chtype -map $picked $base
+if {$::env(SZP_SPLIT) ne ""} {
+  # Record how the top connects its units, for the timing between units
+  select $top
+  write_json -selected $out/top.json
+  select -clear
+
+  # Write each unit on its own, so that each is synthesized in its own process
+  design -save elaborated
+  foreach {path file} $::env(SZP_SPLIT) {
+    design -load elaborated
+    set base [keep_unit $out $top $path]
+    write_rtlil $file
+    set handle [open $file.module w]
+    puts $handle $base
+    close $handle
+  }
+  exit
+} elseif {$::env(SZP_RTLIL) ne ""} {
+  # Flatten the split unit
+  set handle [open $::env(SZP_RTLIL).module]
+  set base [string trim [read $handle]]
+  close $handle
+  puts "synth: unit $base, split from the elaborated build"
   hierarchy -top $base
   flatten
   set design $base
+} elseif {$unit ne ""} {
+  # Record how the top connects its units, for the timing between units
+  select $top
+  write_json -selected $out/top.json
+  select -clear
+
+  # Flatten the unit below its own module name
+  set design [keep_unit $out $top $unit]
+  flatten
 } else {
+  # Name each instance module after its path
+  set paths [dict create]
+  foreach entry [instance_modules $out $top] {
+    lassign $entry name base path word_name
+    rename_module $name $word_name
+    dict set paths $word_name [list $base $path]
+  }
+
   # Keep the top-level units and flatten each of them
   set units {}
   dict for {name entry} $paths {
