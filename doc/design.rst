@@ -1089,9 +1089,9 @@ of rows and columns of bits, and ``szp_ram_2r1w`` holds two such arrays, one
 per read port, which are written alike. The largest array has 4,096 tiles (the
 order table's order half in the large build), so the wrapper registers every
 write at its port and applies it to the tiles in the next cycle. The staged
-enable, bank and row are held in one register copy for each group of at most
-32 tiles, and the staged data in one copy for each group of 32 banks, so no
-register drives more than 32 macro pins. The write enable of a bank is decoded
+enable, and beside it the staged bank and row, are held in register copies for
+each group of at most 32 tiles, and the staged data in one copy for each group
+of 32 banks, so no register drives more than 32 macro pins. The write enable of a bank is decoded
 from the bank field of its own copy. The copies are instances of
 ``szp_ram_copy``, which is marked ``keep_hierarchy`` because Yosys would
 otherwise merge identical registers back into one.

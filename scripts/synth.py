@@ -178,7 +178,8 @@ def main():
                         help="synthesize every top-level unit in turn, each in its own Yosys "
                         "process, and check the timing between units")
     parser.add_argument("--keep-done", action="store_true",
-                        help="with --units, keep the reports of units that an earlier run finished")
+                        help="with --units, keep the elaboration and the unit reports that an "
+                        "earlier run of the same tree finished")
     parser.add_argument("--rtlil", default="", help=argparse.SUPPRESS)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--paths", type=int, default=10, help="worst paths to print")
@@ -388,9 +389,14 @@ def run_units(args, out, repair, env, root):
     pending = [] if args.summary_only else \
         [path for path in UNITS if not (args.keep_done and unit_figures(out / unit_folder(path)))]
 
-    # Elaborate the build once and write each unit to its own file
+    # Elaborate the build once and write each unit to its own file, unless an
+    # earlier run of the same tree left every file still needed
     split = out / "split"
-    if pending:
+    kept = args.keep_done and (out / "top.json").exists() and \
+        all((split / f"{unit_folder(path)}.il.module").exists() for path in pending)
+    if pending and kept:
+        print(f"synth: {args.build} build, keeping the elaboration in {split}", flush=True)
+    elif pending:
         split.mkdir(exist_ok=True)
         for stale in split.glob("*"):
             stale.unlink()
