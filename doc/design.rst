@@ -1104,7 +1104,10 @@ returns the old data, and a read in any later cycle returns the new data.
 
 The read address goes to the tiles in the cycle it is presented, because
 registering it would add a cycle of read latency. Its fanout is therefore the
-reader's, and placement must buffer it. The read bank is registered as a
+reader's, and placement must buffer it. For each unit, ``make synth`` prints
+the worst slack of every kind of macro pin after OpenROAD's buffering before
+placement, read address and read enable included. That figure holds no wire
+delay, so the buffer tree's wires across the tiles must fit in its margin. The read bank is registered as a
 one-hot select, with one copy for each column of tiles. The read data is an
 AND-OR of the tile outputs with that select, with the OR built as a balanced
 tree over the banks, followed by the choice of the forwarded row.
