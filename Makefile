@@ -65,7 +65,7 @@ synth-units-%:
 	  --out $(BUILD)/synth/$*-units
 
 # Synthesize a build in one Yosys process, keeping one module per top-level
-# unit. The large build does not fit in 11 GB this way.
+# unit. A run of the large build this way ran out of memory.
 synth-%:
 	$(PYTHON) scripts/synth.py --build $* --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) --out $(BUILD)/synth/$*
 
