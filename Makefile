@@ -35,17 +35,19 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	$(PYTHON) scripts/elab.py --top $(TOP) --filelist rtl/szp_$*.f --out $(BUILD)/elab/$*
 
-# One instrumented build and run serves both targets: the tests run with
-# assertions and coverage, and each leaves a coverage.dat in its run folder
-test:
-	$(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(JOBS)
+# Cache the simulators' objects where ccache is installed
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
 
-# Run the tests with coverage, merge it and check it per build and unit. The
-# instrumented build is kept apart from make test, because its compile flags
-# would keep the mutant builds from sharing the compiler cache.
+# One instrumented build and run serves both targets: the tests run with
+# assertions and coverage, and each leaves a coverage.dat in its run folder.
+# make coverage merges and checks what the last make test left.
+test:
+	$(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(JOBS) \
+	  --results $(BUILD)/tests/results.tsv
+
 coverage:
-	$(PYTHON) scripts/run_tests.py --coverage --build-dir $(BUILD)/coverage-tests --jobs $(JOBS)
-	$(PYTHON) scripts/coverage.py --build-dir $(BUILD)/coverage-tests --out $(BUILD)/coverage
+	$(PYTHON) scripts/coverage.py --build-dir $(BUILD)/tests --out $(BUILD)/coverage
 
 # Runs too long for CI: 200,000 orders, large-build capacity, long random runs
 test-long:

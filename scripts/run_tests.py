@@ -28,21 +28,32 @@ DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 3600
 TARGET_LATENCY = 20
 
+# Every build carries assertions and line, branch and user coverage, so one
+# binary serves make test, make coverage and the mutant runs, and the mutant
+# builds find the unchanged objects in the compiler cache. The configuration
+# file turns line coverage off outside the RTL.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique",
+    "--coverage-line", "--coverage-user", "dv/coverage.vlt",
 ]
 
-# Line, branch and user coverage, asked for by --coverage. Verilator counts the
-# instances of a module together, so a test's coverage.dat stays small. The
-# configuration file turns line coverage off outside the RTL, because the
-# instrumented testbench classes took most of the build and run time.
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
+# Split the generated C++ so that a build compiles on every core. With
+# --build-jobs Verilator groups the files into one translation unit per job by
+# default, which left the second core idle and let the compiler cache hit only
+# on the whole unit. A unit testbench compiles every file on its own, so that a
+# mutant build finds each unchanged file in the cache. The top-level testbench
+# has hundreds of small class files, each of which loads the precompiled header,
+# so they go into a few groups.
+SPLIT_FLAGS = ["--output-split", "20000", "--output-split-cfuncs", "20000"]
+OUTPUT_GROUPS = {"large": 8, "small": 8, "unit": 0}
 
-# C++ optimization by build group. Keep -O2 for the unit testbenches too: -O1
-# compiled the configuration testbenches in 0.58 of the time but took longer
-# than -O2 on the class file of the kill testbench.
-OPT_LEVELS = {"large": "-O2", "small": "-O2", "unit": "-O2"}
+# C++ optimization by build group. The top-level testbench compiles at -O1,
+# because -O2 took 2.2 times as long on its model files with coverage on. Keep
+# -O2 for the unit testbenches: -O1 compiled the configuration testbenches in
+# 0.58 of the time but took longer than -O2 on the class file of the kill
+# testbench.
+OPT_LEVELS = {"large": "-O1", "small": "-O1", "unit": "-O2"}
 
 FAILURE_LINE = re.compile(r"ERROR|%Error|Assertion failed")
 LATENCY_LINE = re.compile(r"LATENCY min=(\d+) max=(\d+)")
@@ -60,7 +71,9 @@ class Test:
     reason: str
     outcome: str = "not run"
     detail: str = ""
+    check: str = ""
     seconds: float = 0.0
+    cpu: float = 0.0
     latency: list = field(default_factory=list)
 
     @property
@@ -101,6 +114,14 @@ def parse_list(path):
     return tests, errors
 
 
+BUILD_TIMES = {}
+
+
+def build_label(key):
+    top, filelist, build = key
+    return f"{build}-{top}-{Path(filelist).with_suffix('').as_posix().replace('/', '_')}"
+
+
 def default_seed(name):
     return zlib.crc32(name.encode()) % 1000000 + 1
 
@@ -116,19 +137,59 @@ def prune(obj, keep):
             path.unlink()
 
 
-def build_binary(key, root, build_dir, jobs, log_lock, keep_objects, coverage):
+def kill_group(process):
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def run_child(command, cwd, log, time_limit, stop_line=None):
+    """Run a command into a log file and return (exit code, CPU seconds, stop line).
+
+    The exit code is None when the time limit ends the run. With stop_line the
+    run ends at the first output line that matches it, and that line is returned.
+    """
+    expired = []
+    stopped = []
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, start_new_session=True,
+                                   text=True, errors="replace")
+        timer = threading.Timer(time_limit, lambda: (expired.append(True), kill_group(process)))
+        timer.start()
+        try:
+            for line in process.stdout:
+                handle.write(line)
+                if stop_line and not stopped and stop_line.search(line):
+                    stopped.append(line.strip())
+                    handle.write("runner: stopped at the first failing check\n")
+                    kill_group(process)
+        finally:
+            timer.cancel()
+            process.stdout.close()
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired and not stopped:
+        return None, cpu, None
+    return process.returncode, cpu, (stopped[0] if stopped else None)
+
+
+def build_binary(key, root, build_dir, jobs, log_lock, keep_objects):
     """Verilate one (top, file list, build) and return the binary path or None."""
     top, filelist, build = key
-    label = f"{build}-{top}-{Path(filelist).with_suffix('').as_posix().replace('/', '_')}"
+    label = build_label(key)
     obj = build_dir / label
     obj.mkdir(parents=True, exist_ok=True)
     binary = obj / top
+    binary.unlink(missing_ok=True)
     log = obj / "build.log"
     level = OPT_LEVELS[build]
-    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
-    command = ["verilator", *flags, "-MAKEFLAGS", f"OPT_FAST={level}",
-               "-MAKEFLAGS", f"OPT_GLOBAL={level}", "-j", str(jobs), "--top-module", top,
-               "-Mdir", str(obj), "-o", top]
+    command = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS,
+               "--output-groups", str(OUTPUT_GROUPS[build]), "-MAKEFLAGS", f"OPT_FAST={level}",
+               "-MAKEFLAGS", f"OPT_GLOBAL={level}", "--build-jobs", str(jobs),
+               "--top-module", top, "-Mdir", str(obj), "-o", top]
     for design_list in DESIGN_LISTS[build]:
         command += ["-f", design_list]
     command += ["-f", filelist]
@@ -136,14 +197,9 @@ def build_binary(key, root, build_dir, jobs, log_lock, keep_objects, coverage):
     with log_lock:
         print(f"build: {label}", flush=True)
     start = time.monotonic()
-    with open(log, "w") as handle:
-        try:
-            result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=BUILD_TIMEOUT)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
+    code, cpu, _ = run_child(command, root, log, BUILD_TIMEOUT)
     seconds = time.monotonic() - start
+    BUILD_TIMES[label] = (seconds, cpu)
     if code != 0 or not binary.exists():
         if not keep_objects:
             prune(obj, {log.name})
@@ -151,12 +207,13 @@ def build_binary(key, root, build_dir, jobs, log_lock, keep_objects, coverage):
             print(f"build: {label} FAILED ({code}) after {seconds:.0f} s, log {log}")
             print("".join(log.read_text(errors="replace").splitlines(True)[-20:]), flush=True)
         return None
-    # The compiler cache keeps what a rebuild needs; the tree of one testbench
-    # is hundreds of megabytes, too much for a CI disk over forty builds
+
+    # Keep only the binary, because the compiler cache holds what a rebuild
+    # needs and one testbench's objects fill hundreds of megabytes
     if not keep_objects:
         prune(obj, {top, log.name})
     with log_lock:
-        print(f"build: {label} done in {seconds:.0f} s", flush=True)
+        print(f"build: {label} done in {seconds:.0f} s ({cpu:.0f} s of CPU)", flush=True)
     return binary
 
 
@@ -168,11 +225,12 @@ def judge(test, returncode, output):
         if match:
             test.latency.append((int(match.group(1)), int(match.group(2))))
     failures = [line for line in lines if FAILURE_LINE.search(line)]
+    test.check = failures[0].strip()[:160] if failures else ""
     own_lines = [line for line in lines if line.strip() and not line.startswith("- ")]
     pass_line = f"TEST PASSED {test.name}"
     off_target = [pair for pair in test.latency if pair != (TARGET_LATENCY, TARGET_LATENCY)]
 
-    if returncode != 0:
+    if returncode != 0 and not failures:
         test.outcome, test.detail = "failed", f"exit code {returncode}"
     elif failures:
         test.outcome, test.detail = "failed", failures[0].strip()[:160]
@@ -208,7 +266,7 @@ def trim_coverage(path):
     path.write_text("".join(line + "\n" for line in lines if keep_point(line)))
 
 
-def run_test(test, binary, root, build_dir, coverage):
+def run_test(test, binary, root, build_dir, stop_early):
     """Run one test binary with its plusargs and a fixed seed."""
     run_dir = build_dir / "runs" / test.name
     run_dir.mkdir(parents=True, exist_ok=True)
@@ -217,30 +275,26 @@ def run_test(test, binary, root, build_dir, coverage):
     coverage_file.unlink(missing_ok=True)
     seeds = [arg.split("=", 1)[1] for arg in test.plusargs if arg.startswith("+seed=")]
     seed = seeds[0] if seeds else str(default_seed(test.name))
-    command = [str(binary), f"+test={test.name}", f"+verilator+seed+{seed}",
-               "+verilator+rand+reset+2", "+szp_ram_random_init"]
+    # Line-buffer the output of a run that stops at its first failing check,
+    # because the simulator's printf output is otherwise flushed only in blocks
+    prefix = ["stdbuf", "-oL"] if stop_early else []
+    command = [*prefix, str(binary), f"+test={test.name}", f"+verilator+seed+{seed}",
+               "+verilator+rand+reset+2", "+szp_ram_random_init",
+               f"+verilator+coverage+file+{coverage_file}"]
     if not seeds:
         command.append(f"+seed={seed}")
-    if coverage:
-        command.append(f"+verilator+coverage+file+{coverage_file}")
     command += test.plusargs
     (run_dir / "command").write_text(" ".join(command) + "\n")
 
     start = time.monotonic()
-    with open(log, "w") as handle:
-        process = subprocess.Popen(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            returncode = process.wait(timeout=test.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            returncode = None
+    returncode, test.cpu, stop = run_child(command, root, log, test.timeout,
+                                           FAILURE_LINE if stop_early else None)
     test.seconds = time.monotonic() - start
-    if coverage:
-        trim_coverage(coverage_file)
+    trim_coverage(coverage_file)
     output = log.read_text(errors="replace")
-    if returncode is None:
+    if stop:
+        test.outcome, test.detail, test.check = "failed", stop[:160], stop[:160]
+    elif returncode is None:
         test.outcome, test.detail = "timeout", f"no end within {test.timeout} s"
     else:
         judge(test, returncode, output)
@@ -258,9 +312,8 @@ def main():
     parser.add_argument("--results", help="write name, outcome, seconds and detail here")
     parser.add_argument("--keep-objects", action="store_true",
                         help="keep the generated sources and objects of each build")
-    parser.add_argument("--coverage", action="store_true",
-                        help="build with line, branch and user coverage and write "
-                             "runs/<test>/coverage.dat")
+    parser.add_argument("--stop-at-first-failure", action="store_true",
+                        help="end each run at its first failing check (mutant runs)")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -293,7 +346,7 @@ def main():
     for test in tests:
         weight[test.key] = weight.get(test.key, 0) + test.timeout
     keys = sorted(dict.fromkeys(test.key for test in tests), key=lambda key: -weight[key])
-    builders = max(1, min(len(keys), args.jobs))
+    builders = max(1, min(len(keys), args.jobs // 2))
     jobs_each = max(1, args.jobs // builders)
     binaries = {}
     total = len(tests)
@@ -307,7 +360,7 @@ def main():
         elif not binary.exists():
             test.outcome, test.detail = "failed", f"missing binary {binary}"
         else:
-            output = run_test(test, binary, root, build_dir, args.coverage)
+            output = run_test(test, binary, root, build_dir, args.stop_at_first_failure)
         with lock:
             done[0] += 1
             note = f" ({test.detail})" if test.detail else ""
@@ -318,10 +371,8 @@ def main():
                 for line in tail:
                     print(f"    {line}")
 
-    # Build side by side with one compile job each, and queue the tests of each
-    # binary as soon as it links, the longest time limit first. One or two large
-    # C++ files of the testbench itself take most of every build, so a second
-    # compile job would sit idle.
+    # Build with two compile jobs each, and queue the tests of each binary as
+    # soon as it links, the longest time limit first
     ready = []
     waiting = threading.Condition()
     unbuilt = [len(keys)]
@@ -329,7 +380,7 @@ def main():
     def build_and_queue(key):
         try:
             binaries[key] = build_binary(key, root, build_dir, jobs_each, lock,
-                                         args.keep_objects, args.coverage)
+                                         args.keep_objects)
         finally:
             with waiting:
                 binaries.setdefault(key, None)
@@ -378,10 +429,26 @@ def main():
     else:
         print("latency: no test reported a figure")
 
+    # List the longest builds and runs
+    print("\nbuild times (wall and CPU seconds), longest first:")
+    for label, (seconds, cpu) in sorted(BUILD_TIMES.items(), key=lambda item: -item[1][1]):
+        print(f"  {label:<48} {seconds:7.0f} {cpu:7.0f}")
+    print(f"  {'total':<48} {sum(item[0] for item in BUILD_TIMES.values()):7.0f} "
+          f"{sum(item[1] for item in BUILD_TIMES.values()):7.0f}")
+    print("run times (wall and CPU seconds), longest first:")
+    for test in sorted(tests, key=lambda test: -test.cpu)[:10]:
+        print(f"  {test.name:<48} {test.seconds:7.0f} {test.cpu:7.0f}")
+    print(f"  {'total of ' + str(total) + ' runs':<48} {sum(test.seconds for test in tests):7.0f} "
+          f"{sum(test.cpu for test in tests):7.0f}")
+
     if args.results:
         with open(args.results, "w") as handle:
             for test in tests:
-                handle.write(f"{test.name}\t{test.outcome}\t{test.seconds:.1f}\t{test.detail}\n")
+                handle.write(f"{test.name}\t{test.outcome}\t{test.seconds:.1f}\t{test.cpu:.1f}\t"
+                             f"{test.detail}\t{test.check}\n")
+        with open(Path(args.results).with_suffix(".builds.tsv"), "w") as handle:
+            for label, (seconds, cpu) in BUILD_TIMES.items():
+                handle.write(f"{label}\t{seconds:.1f}\t{cpu:.1f}\n")
 
     passed = sum(test.outcome == "passed" for test in tests)
     print(f"{passed} passed, {total - passed} failed")
