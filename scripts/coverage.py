@@ -59,16 +59,23 @@ def read_points(path):
 
 
 def read_exclusions(path):
-    """Read lines of the form: path[:first[-last]] reason."""
-    rows, errors = [], []
+    """Read lines of the form path[:first[-last]] reason, and cover label reason."""
+    rows, known, errors = [], {}, []
     if not path.exists():
-        return rows, [f"no exclusion file at {path}"]
+        return rows, known, [f"no exclusion file at {path}"]
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        words = line.split(None, 1)
         where = f"{path.name}:{number}"
+        if line.split()[0] == "cover":
+            words = line.split(None, 2)
+            if len(words) < 3 or not words[2].strip():
+                errors.append(f"{where}: a known miss needs a cover point and a reason")
+            else:
+                known[words[1]] = words[2].strip()
+            continue
+        words = line.split(None, 1)
         if len(words) < 2 or not words[1].strip():
             errors.append(f"{where}: an exclusion needs a reason")
             continue
@@ -84,7 +91,7 @@ def read_exclusions(path):
             low, high = 1, 10 ** 9
         rows.append({"where": where, "file": file_name, "low": low, "high": high,
                      "reason": reason.strip()})
-    return rows, errors
+    return rows, known, errors
 
 
 def excluded(rows, path, line):
@@ -234,7 +241,7 @@ def main():
     print(f"coverage: {sum(len(group) for group in files.values())} coverage files, "
           + ", ".join(f"{len(files[build])} {build}" for build in (*BUILDS, "unit")))
 
-    exclusions, exclusion_errors = read_exclusions(exclusion_file)
+    exclusions, known_misses, exclusion_errors = read_exclusions(exclusion_file)
     failures.extend(exclusion_errors)
 
     # Merge per build: its own top-level tests, then the unit tests as well
@@ -308,6 +315,7 @@ def main():
     if not labels:
         failures.append(f"no cover point found in {COVER_FILES}")
     missed = []
+    absent = []
     for source, label in labels:
         hits = {}
         for build in BUILDS:
@@ -316,16 +324,28 @@ def main():
         if all(value is None for value in hits.values()):
             report.append(f"  {label:<34} not in the coverage data")
             missed.append(label)
+            absent.append(label)
             continue
         large, small = (hits[build] or 0 for build in BUILDS)
-        status = "hit" if large + small > 0 else "MISSED"
+        status = "hit" if large + small > 0 else ("known miss" if label in known_misses else "MISSED")
         report.append(f"  {label:<34} {large:>10} {small:>10}  {status}")
         if large + small == 0:
             missed.append(label)
     hit_count = len(labels) - len(missed)
     report.append(f"  {hit_count} of {len(labels)} cover points hit")
-    if missed:
-        failures.append(f"{len(missed)} cover points missed: {', '.join(missed)}")
+    if absent:
+        failures.append(f"{len(absent)} cover points not in the coverage data: {', '.join(absent)}")
+    for label in missed:
+        if label in known_misses and label not in absent:
+            report.append(f"  known miss: {label} ({known_misses[label]})")
+    for label, reason in known_misses.items():
+        if label not in {name for _, name in labels}:
+            failures.append(f"known miss {label} names no cover point")
+        elif label not in missed:
+            report.append(f"  known miss now hit: {label} ({reason})")
+    unexpected = [label for label in missed if label not in known_misses and label not in absent]
+    if unexpected:
+        failures.append(f"{len(unexpected)} cover points missed: {', '.join(unexpected)}")
 
     text = "\n".join(report) + "\n"
     (out / "coverage.txt").write_text(text)
