@@ -102,7 +102,8 @@ model:
 	scripts/run_model.sh $(BUILD)/model
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD)/mutants --jobs $(JOBS) \
+	  --baseline $(BUILD)/tests/results.tsv
 
 # Unit proofs with SymbiYosys and mutant equivalence with eqy, on two cores
 formal:

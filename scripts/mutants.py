@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 import zlib
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -385,13 +386,15 @@ def apply_mutant(row, copy):
     return None
 
 
-def run_runner(tree, tests, build_dir, jobs):
-    """Run tests through the test runner and return {name: outcome}."""
+def run_runner(tree, tests, build_dir, jobs, stop_early=False):
+    """Run tests through the test runner and return {name: (outcome, failing check)}."""
     build_dir.mkdir(parents=True, exist_ok=True)
     results = build_dir / "results.tsv"
     results.unlink(missing_ok=True)
     command = [sys.executable, str(ROOT / "scripts" / "run_tests.py"), "--root", str(tree),
                "--build-dir", str(build_dir), "--jobs", str(jobs), "--results", str(results)]
+    if stop_early:
+        command.append("--stop-at-first-failure")
     for test in tests:
         command += ["--only", test]
     with open(build_dir / "runner.log", "w") as handle:
@@ -399,8 +402,27 @@ def run_runner(tree, tests, build_dir, jobs):
     outcomes = {}
     if results.exists():
         for line in results.read_text().splitlines():
-            name, outcome = line.split("\t")[:2]
-            outcomes[name] = outcome
+            name, outcome, _, _, _, check = line.split("\t")
+            outcomes[name] = (outcome, check)
+    return outcomes
+
+
+def earlier_results(path, tests):
+    """Return make test's results if they cover the tests and no source changed since."""
+    if not path.exists():
+        return None
+    written = path.stat().st_mtime
+    for folder in COPIED_FOLDERS:
+        for source in (ROOT / folder).rglob("*"):
+            if source.is_file() and source.stat().st_mtime >= written:
+                print(f"mutants: {source.relative_to(ROOT)} changed after {path}")
+                return None
+    outcomes = {}
+    for line in path.read_text().splitlines():
+        name, outcome, _, _, _, check = line.split("\t")
+        outcomes[name] = (outcome, check)
+    if any(test not in outcomes for test in tests):
+        return None
     return outcomes
 
 
@@ -433,34 +455,48 @@ def run(args):
 
     # Check that every named test passes unchanged
     tests = sorted({row["test"] for row in rows})
-    print(f"mutants: baseline run of {', '.join(tests)}", flush=True)
     baseline_dir = build_dir / "baseline"
-    baseline_dir.mkdir(parents=True, exist_ok=True)
-    baseline = run_runner(ROOT, tests, baseline_dir, args.jobs)
-    broken = [test for test in tests if baseline.get(test) != "passed"]
+    baseline = earlier_results(Path(args.baseline), tests) if args.baseline else None
+    if baseline:
+        print(f"mutants: baseline from {args.baseline}, which is newer than every file of "
+              f"{', '.join(COPIED_FOLDERS)}", flush=True)
+    else:
+        print(f"mutants: baseline run of {', '.join(tests)}", flush=True)
+        baseline_dir.mkdir(parents=True, exist_ok=True)
+        baseline = run_runner(ROOT, tests, baseline_dir, args.jobs)
+    broken = [test for test in tests if baseline.get(test, ("not run", ""))[0] != "passed"]
     if broken:
         print(f"mutants: FAILED, baseline does not pass: {', '.join(broken)} "
               f"(log {baseline_dir / 'runner.log'})")
         return 1
 
-    # Run each mutant on its own copy. Rows run side by side with one compile
-    # job each, because Verilator, the largest C++ file and the test itself
-    # each keep only one core busy.
+    # Run each mutant on its own copy, rows side by side with one compile job
+    # each. The build flags are those of make test, so the compiler cache holds
+    # every object that the changed line leaves alone. A run ends at its first
+    # failing check, and only a failing check of the test (an assertion, an
+    # ERROR line or the cycle watchdog) kills the mutant.
     parallel = max(1, args.jobs)
     jobs_each = 1
 
     def run_row(row):
         copy = build_dir / row["id"]
+        start = time.monotonic()
         failure = apply_mutant(row, copy)
+        row["check"] = ""
         if failure:
             row["outcome"] = failure
         else:
-            outcome = run_runner(copy, [row["test"]], copy / "build", jobs_each).get(row["test"])
-            row["outcome"] = {"failed": "killed", "passed": "survived",
-                              "build-error": "build-error", "timeout": "timeout"}.get(
-                                  outcome, "build-error" if outcome is None else outcome)
+            outcome, check = run_runner(copy, [row["test"]], copy / "build", jobs_each,
+                                        stop_early=True).get(row["test"], ("build-error", ""))
+            if outcome == "failed" and check:
+                row["outcome"], row["check"] = "killed", check
+            elif outcome == "failed":
+                row["outcome"] = "no-check"
+            else:
+                row["outcome"] = {"passed": "survived"}.get(outcome, outcome)
+        row["seconds"] = time.monotonic() - start
         print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} "
-              f"-> {row['outcome']}", flush=True)
+              f"-> {row['outcome']} in {row['seconds']:.0f} s {row['check'][:100]}", flush=True)
         return row
 
     with ThreadPoolExecutor(max_workers=parallel) as pool:
@@ -471,7 +507,7 @@ def run(args):
     for row in rows:
         waived = " (waived)" if row["id"] in waivers else ""
         print(f"  {row['id']}  {row['unit']:<10} {row['class']:<8} {row['outcome']:<11}{waived}  "
-              f"{row['file']}:{row['line']}  {row['test']}")
+              f"{row.get('seconds', 0):5.0f} s  {row['file']}:{row['line']}  {row['test']}")
     counts = {}
     for row in rows:
         counts[row["outcome"]] = counts.get(row["outcome"], 0) + 1
@@ -482,8 +518,7 @@ def run(args):
         if row["outcome"] in ("build-error", "line gone"):
             print(f"mutants: {row['id']} {row['outcome']}, its row may leave the table")
 
-    escaped = [row for row in rows if row["outcome"] in ("survived", "timeout")
-               and row["id"] not in waivers]
+    escaped = [row for row in rows if row["outcome"] != "killed" and row["id"] not in waivers]
     killed = sum(row["outcome"] == "killed" for row in rows)
     print(f"{killed} passed, {len(escaped)} failed")
     if escaped or problems:
@@ -510,6 +545,8 @@ def main():
     run_parser.add_argument("--waivers", default=str(WAIVERS))
     run_parser.add_argument("--build-dir", default=str(ROOT / "build" / "mutants"))
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--baseline", help="results of make test to take as the baseline "
+                            "when no source changed after them")
 
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
