@@ -55,8 +55,8 @@ protocol models `doc/models.rst`. Software uses `sw/szp_regs.h`.
 
 ## Running
 
-`make lint elab formal test mutants` is the test command, and `.ci/run` installs what
-it needs and runs it. Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Yices,
+`make lint elab formal test coverage mutants` is the test command, and `.ci/run` installs what
+it needs and runs it one target at a time, timing each. Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy and Yices,
 OpenSTA (`sta`) and the ASAP7 platform of the OpenROAD flow for `make synth`,
 ccache, Python 3.
 
@@ -64,14 +64,14 @@ ccache, Python 3.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/waivers.vlt` and the Makefile |
 | `make elab` | Yosys on both builds: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | Every test in `dv/tests.list`: unit tests and top-level tests on both builds |
+| `make test` | Every test in `dv/tests.list`: unit tests and top-level tests on both builds, built with assertions and with line, branch and user coverage |
 | `make mutants` | The one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), each against its test |
 | `make test-long` | The tests of `dv/tests_long.list` (200,000-order runs and `coid_churn_50k`), outside CI and before each release |
 | `make formal` | The SymbiYosys proofs and the equivalence checks of `formal/` |
 | `make synth` | Yosys (one module per unit) and OpenSTA on ASAP7 at the slow corner with the RAM macros, timed as mapped and after OpenROAD's buffering before placement, outside CI |
 | `make synth-unit-small UNIT=szp_exposure` | The same for one unit with the build's parameters, every port given 25% of the period |
 | `make model` | The two Murphi models in `model/` with Debian's `rumur`, outside CI |
-| `make coverage` | Every test of `dv/tests.list` built with Verilator's line, branch and user coverage in a build folder of its own, then `scripts/coverage.py`: RTL line and branch figures per build and per unit, failing below 90 % in a build, on a cover point of `rtl/sva/szp_cover_*.sv` that no test hits, or on a missing figure. Exclusions and their reasons are in `dv/coverage_exclusions.txt` |
+| `make coverage` | `scripts/coverage.py` on the coverage files that the last `make test` left: RTL line and branch figures per build and per unit, failing below 90 % in a build, on a cover point of `rtl/sva/szp_cover_*.sv` that no test hits and that is not listed as a known miss, or on a missing figure. Exclusions, known misses and their reasons are in `dv/coverage_exclusions.txt` |
 | `make pnr UNIT=<module>` | The stock OpenROAD flow on one unit at the WC and BC corners with `syn/config.mk` and `syn/szp_pnr.sdc`, then `scripts/pnr_check.py`, which fails on an unrouted net, a router DRC violation, negative setup or hold slack, or a missing figure. Without `UNIT` it runs the units of `PNR_UNITS` in turn. Outside CI |
 | `make gate-sim UNIT=<module>` | Icarus Verilog on the unit's synthesized netlist with the ASAP7 cell models, from unknown values through reset, checking that every valid, ready and flag output is known for 32 cycles after reset. Outside CI |
 
@@ -84,14 +84,16 @@ the small build's sizes it maps to about 56,000 cells. The larger units
 (lookup, order table, exposure, configuration, audit, rate, static checks and
 execution lane) have no layout size chosen yet.
 
-`make test` runs up to `JOBS` builds side by side with one compile job each,
-because one or two large C++ files of the testbench itself (its classes, or the
-coroutine of its initial block) take most of every build. The tests of a
-testbench start as soon as its binary is linked, the longest time limit first.
-`make mutants` runs `JOBS` mutant rows side by side. `.ci/run` caches the
-compiled objects with ccache and prints the cache statistics at the end. Note
-that a mutant that changes a declaration changes the model's header, so every
-large file of that testbench is compiled again.
+`make test` builds one binary for each testbench and file list, with Verilator's
+C++ split into files that compile side by side (`JOBS`/2 builds at a time, two
+compile jobs each), and starts the tests of a binary as soon as it is linked,
+the longest time limit first. A unit testbench compiles each generated file on
+its own and the top-level testbench in eight groups. `make mutants` runs `JOBS`
+mutant rows side by side with the build flags of `make test`, so ccache, where
+it is installed, supplies every object that the changed line leaves alone, and
+each run stops at its first failing check. Note that a mutant that changes a
+declaration changes the model's header, so every file of that testbench is
+compiled again.
 
 ## Measured results
 
