@@ -346,8 +346,9 @@ def main():
     for test in tests:
         weight[test.key] = weight.get(test.key, 0) + test.timeout
     keys = sorted(dict.fromkeys(test.key for test in tests), key=lambda key: -weight[key])
-    builders = max(1, min(len(keys), args.jobs // 2))
-    jobs_each = max(1, args.jobs // builders)
+    top_keys = [key for key in keys if key[2] != "unit"]
+    unit_keys = [key for key in keys if key[2] == "unit"]
+    unit_builders = max(1, args.jobs // 2)
     binaries = {}
     total = len(tests)
     done = [0]
@@ -371,14 +372,17 @@ def main():
                 for line in tail:
                     print(f"    {line}")
 
-    # Build with two compile jobs each, and queue the tests of each binary as
-    # soon as it links, the longest time limit first
+    # Build the top-level testbenches one at a time with every compile job,
+    # because one of their files takes over 4 GB to compile, and the unit
+    # testbenches beside them with one job each. Queue the tests of each binary
+    # as soon as it links, the longest time limit first.
     ready = []
     waiting = threading.Condition()
     unbuilt = [len(keys)]
 
     def build_and_queue(key):
         try:
+            jobs_each = args.jobs if key[2] != "unit" else 1
             binaries[key] = build_binary(key, root, build_dir, jobs_each, lock,
                                          args.keep_objects)
         finally:
@@ -403,8 +407,12 @@ def main():
     runners = [threading.Thread(target=run_queue) for _ in range(max(1, args.jobs))]
     for runner in runners:
         runner.start()
-    with ThreadPoolExecutor(max_workers=builders) as pool:
-        list(pool.map(build_and_queue, keys))
+    with ThreadPoolExecutor(max_workers=1) as top_pool, \
+            ThreadPoolExecutor(max_workers=unit_builders) as unit_pool:
+        builds = [top_pool.submit(build_and_queue, key) for key in top_keys]
+        builds += [unit_pool.submit(build_and_queue, key) for key in unit_keys]
+        for build in builds:
+            build.result()
     for runner in runners:
         runner.join()
 
