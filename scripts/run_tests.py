@@ -374,15 +374,15 @@ def main():
 
     # Build the top-level testbenches one at a time with every compile job,
     # because one of their files takes over 4 GB to compile, and the unit
-    # testbenches beside them with one job each. Queue the tests of each binary
-    # as soon as it links, the longest time limit first.
+    # testbenches beside them. Queue the tests of each binary as soon as it
+    # links, the longest time limit first.
     ready = []
     waiting = threading.Condition()
     unbuilt = [len(keys)]
 
     def build_and_queue(key):
         try:
-            jobs_each = args.jobs if key[2] != "unit" else 1
+            jobs_each = args.jobs if key[2] != "unit" else max(1, args.jobs // unit_builders)
             binaries[key] = build_binary(key, root, build_dir, jobs_each, lock,
                                          args.keep_objects)
         finally:
