@@ -48,12 +48,9 @@ VERILATOR_FLAGS = [
 SPLIT_FLAGS = ["--output-split", "20000", "--output-split-cfuncs", "20000"]
 OUTPUT_GROUPS = {"large": 8, "small": 8, "unit": 0}
 
-# C++ optimization by build group. The top-level testbench compiles at -O1,
-# because -O2 took 2.2 times as long on its model files with coverage on. Keep
-# -O2 for the unit testbenches: -O1 compiled the configuration testbenches in
-# 0.58 of the time but took longer than -O2 on the class file of the kill
-# testbench.
-OPT_LEVELS = {"large": "-O1", "small": "-O1", "unit": "-O2"}
+# C++ optimization by build group. -O2 took 2.2 times as long as -O1 on the
+# model files with coverage on, and the model files take most of every build.
+OPT_LEVELS = {"large": "-O1", "small": "-O1", "unit": "-O1"}
 
 FAILURE_LINE = re.compile(r"ERROR|%Error|Assertion failed")
 LATENCY_LINE = re.compile(r"LATENCY min=(\d+) max=(\d+)")
