@@ -66,7 +66,7 @@ ccache, Python 3.
 | `make elab` | Yosys on both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | Every test in `dv/tests.list`: unit tests and top-level tests on both builds, built with assertions and with line, branch and user coverage |
 | `make mutants` | The one-line RTL faults of `dv/mutants.tsv` (deliberate test bugs, each applied to a copy of the tree), each against its test |
-| `make test-long` | The tests of `dv/tests_long.list` (200,000-order runs and `coid_churn_50k`), outside CI and before each release |
+| `make test-long` | The tests of `dv/tests_long.list` (200,000-order runs, `coid_churn_50k` and the three-pass `handle_reuse_24k`), outside CI and before each release |
 | `make formal` | The SymbiYosys proofs and the equivalence checks of `formal/` |
 | `make synth` | Yosys (one module per unit) and OpenSTA on ASAP7 at the slow corner with the RAM macros, timed as mapped and after OpenROAD's buffering before placement, outside CI |
 | `make synth-unit-small UNIT=szp_exposure` | The same for one unit with the build's parameters, every port given 25% of the period |
