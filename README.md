@@ -85,10 +85,12 @@ the small build's sizes it maps to about 56,000 cells. The larger units
 execution lane) have no layout size chosen yet.
 
 `make test` builds one binary for each testbench and file list, with Verilator's
-C++ split into files that compile side by side (`JOBS`/2 builds at a time, two
-compile jobs each), and starts the tests of a binary as soon as it is linked,
-the longest time limit first. A unit testbench compiles each generated file on
-its own and the top-level testbench in eight groups. `make mutants` runs `JOBS`
+C++ split into files that compile side by side at `-O1`, and starts the tests of
+a binary as soon as it is linked, the longest time limit first. The top-level
+testbench is built for one build at a time with `JOBS` compile jobs, because one
+of its files needs over 4 GB to compile, and the unit testbenches are built
+beside it, `JOBS`/2 at a time with two jobs each. A unit testbench compiles each
+generated file on its own and the top-level testbench in eight groups. `make mutants` runs `JOBS`
 mutant rows side by side with the build flags of `make test`, so ccache, where
 it is installed, supplies every object that the changed line leaves alone, and
 each run stops at its first failing check. Note that a mutant that changes a
