@@ -48,8 +48,8 @@ VERILATOR_FLAGS = [
 SPLIT_FLAGS = ["--output-split", "20000", "--output-split-cfuncs", "20000"]
 OUTPUT_GROUPS = {"large": 8, "small": 8, "unit": 0}
 
-# C++ optimization by build group. -O2 took 2.2 times as long as -O1 on the
-# model files with coverage on, and the model files take most of every build.
+# C++ optimization by build group. -O2 took 1.7 to 2.2 times as long as -O1 to
+# compile with coverage on, and ran a unit test only 1.27 times as fast.
 OPT_LEVELS = {"large": "-O1", "small": "-O1", "unit": "-O1"}
 
 FAILURE_LINE = re.compile(r"ERROR|%Error|Assertion failed")
