@@ -147,7 +147,7 @@ The list holds every missed target, failing test and weakness found.
 14. `make test-long` was not run on this tree. `throughput_200k` last passed on an earlier release's tree, and `coid_churn_200k` stays a known issue until it passes in a full run.
 15. The exposure forwarding proof is bounded to 15 cycles, so it reaches records at L with one active slot ahead: the four accept combinations of the two slots ahead and the forwarding from three to ten slots ahead are checked in simulation only, by `szp_exposure_proof_chk`, and the gross, the positions ledger and the verdicts are not proven. The epoch reads are bounded to 20 cycles, which does not reach a staging write that lands after its hold. The egress queue proof does not converge (a known-issue proof in `make formal`), and the audit FIFO under the high-water rule and the commit reserve has no finished proof (`abc pdr` did not converge within 900 s).
 16. Three cover points are never hit: an anomaly for a full positions table (`c_anomaly_position_full`), a `CAPACITY_COID` reject (`c_reject_capacity_coid`) and a lookup of an instrument while an eviction chain moves it (`c_lookup_during_eviction`, one of the corner cases of the requirements). They are listed with their reasons as known misses in `dv/coverage_exclusions.txt`, so `make coverage` prints them and passes. Any other missed cover point fails it.
-17. `.ci/run` is still far over the 30-minute aim on two cores, and it has not been timed to the end. On a fresh clone pinned to two cores with `JOBS=2` and an empty HOME, on the shared machine under heavy load, `make lint` took 87 s, `make elab` 134 s and `make formal` 773 s, and `make test` had run 26 of its 223 tests after 31 minutes when this release was handed over, so `make coverage` and `make mutants` were not timed in that run. Most of the time goes to compiling and to the top-level runs. The top-level testbench takes 784 s of CPU for the large build and 532 s for the small build, and one generated function of the kill sweep's match logic takes over 5 minutes and 4 GB of it. The exposure, kill, order and lookup unit testbenches take 160 to 450 s each. Every large-build test spends about 35 s of CPU in the 65,540-cycle clear after reset before its first record, and the four longest runs (`rate_refill_wrap`, `fill_after_cancel_large` and the two large mass cancel tests) take 230 to 375 s each, because they wait for the tick wrap or fill 64,000 handles.
+17. `.ci/run` is still far over the 30-minute aim on two cores, and it has not been timed to the end. On a fresh clone pinned to two cores with `JOBS=2` and an empty HOME, on the shared machine under heavy load, `make lint` took 87 s, `make elab` 134 s and `make formal` 773 s, and `make test` had run 34 of its 223 tests after 40 minutes when this release was handed over (the two that failed are the known-issue tests `mass_cancel_single_large` and `random_kill_live_large`), so `make coverage` and `make mutants` were not timed in that run. Most of the time goes to compiling and to the top-level runs. The top-level testbench takes 784 s of CPU for the large build and 532 s for the small build, and one generated function of the kill sweep's match logic takes over 5 minutes and 4 GB of it. The exposure, kill, order and lookup unit testbenches take 160 to 450 s each. Every large-build test spends about 35 s of CPU in the 65,540-cycle clear after reset before its first record, and the four longest runs (`rate_refill_wrap`, `fill_after_cancel_large` and the two large mass cancel tests) take 230 to 375 s each, because they wait for the tick wrap or fill 64,000 handles.
 18. Of the units of `PNR_UNITS` only `szp_framer` has passed `make pnr`. `szp_decision`, `szp_issue`, `szp_egress` and `szp_kill_sweep` were not run to the end, and the larger units have no layout size, so the release's layout check has not passed. The whole block has no gate-level test, because it has not been synthesized as one netlist by the flow (the small build maps to about 975,000 cells). `make gate-sim` passes for `szp_framer`, `szp_egress`, `szp_decision` and `szp_issue`, whose netlists leave reset from unknown values with every valid, ready and flag output known.
 19. The execution lane gives the refused-cancel candidate to the top level as flat ports of `szp_exec`, which `szp_gate` connects to the kill unit's `szp_recancel_if`, so that the order unit's own testbench builds without the interface. This departs from the house rule of interfaces between units.
 20. The new hold assertion and the sweep checker were shown to fire on planted faults in copies of the tree (`kill_unit_*` tests with a session's gate cancels in flight left out of its hold, and with a held match kept after a re-read): the messages were "session 1 has gate cancels owed but its s_ord is not held" and "found handle 4362 after handle 4362". The last-block bound assertion and `szp_gate_hold_chk` have not been shown to fire.
