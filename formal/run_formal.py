@@ -32,10 +32,7 @@ PROOFS = [
 ]
 
 # Proofs that run and are reported but do not fail the target, each with its reason
-KNOWN_ISSUES = {
-    "egress_queue_3": "abc pdr does not converge on the order, launch and count properties within "
-                      "the limit, with DEPTH 3 or 2",
-}
+KNOWN_ISSUES = {}
 
 # Mutant equivalence with eqy: mutant id, top module, parameters
 EQUIVALENCES = [

@@ -237,6 +237,79 @@ module szp_egress_queue_formal
     end
   end
 
+  // Invariants that tie the reference queue to the slots and pointers
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
+  logic [DEPTH-1:0][INDEX_W-1:0] position;
+  logic [STAMP_W-1:0] lead;
+
+  always_comb begin
+    position[0] = dut.read_index;
+    for (int k = 1; k < int'(DEPTH); k++) begin
+      position[k] = (position[k-1] == INDEX_W'(DEPTH - 1)) ? '0 : position[k-1] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    lead = '0;
+    if (started_run && !rst) begin
+      // Head in flight and the output register
+      assert (head_sending == (dut.sending || pop_done_q));
+      if (pop_done_q) begin
+        assert (dut.tvalid_q && m_tlast && 32'(head_beat) == RECORD_BEATS - 1);
+      end
+      if (dut.sending) begin
+        assert (dut.tvalid_q && dut.beat == head_beat && dut.due_count != '0);
+        assert (32'(head_beat) < RECORD_BEATS - 1);
+      end
+      if (!head_sending) assert (!dut.tvalid_q && head_beat == '0);
+      assert (32'(head_beat) < RECORD_BEATS);
+      assert (window <= 4'(WINDOW_LAST));
+
+      // Pointers
+      assert (32'(dut.read_index) < DEPTH && 32'(dut.write_index) < DEPTH);
+      assert (32'(dut.due_index) < DEPTH);
+      assert (dut.due_count <= count);
+      assert (32'(dut.write_index) == (32'(dut.read_index) + 32'(count)) % DEPTH);
+      assert (32'(dut.due_index) == (32'(dut.read_index) + 32'(dut.due_count)) % DEPTH);
+
+      // Every record not yet freed sits in its slot in queue order
+      for (int k = 0; k < int'(DEPTH); k++) begin
+        if (k < int'(count)) begin
+          assert (dut.slot_rec[position[k]] == make_record(model_id[k+int'(pop_done_q)],
+                                                          model_cancel[k+int'(pop_done_q)]));
+          if (!model_cancel[k+int'(pop_done_q)]) begin
+            assert (dut.slot_launch[position[k]] == model_launch[k+int'(pop_done_q)]);
+          end
+
+          // A record not yet due is ahead of its launch, within the lead
+          if (k >= int'(dut.due_count)) begin
+            lead = STAMP_W'(model_launch[k+int'(pop_done_q)] - cycle);
+            assert (!model_cancel[k+int'(pop_done_q)]);
+            assert (lead >= STAMP_W'(1) && lead <= STAMP_W'(MAX_LEAD));
+            assert (lead >= STAMP_W'(window));
+            if (k > int'(dut.due_count)) begin
+              assert (STAMP_W'(model_launch[k+int'(pop_done_q)]
+                               - model_launch[k-1+int'(pop_done_q)]) >= STAMP_W'(RECORD_BEATS));
+            end
+          end
+
+          // Without a stall only gate cancels wait once due
+          if (!stalled && k < int'(dut.due_count) && !(k == 0 && dut.sending)) begin
+            assert (model_cancel[k+int'(pop_done_q)]);
+            assert (k == 0 && window == 4'(WINDOW_LAST));
+          end
+        end
+      end
+      // A gate cancel leaves at full rate inside its window
+      if (!stalled && head_sending && model_cancel[0]) begin
+        assert (32'(window) == RECORD_BEATS - 32'(head_beat));
+      end
+      if (model_count != '0 && !model_cancel[model_count-1]) begin
+        assert (launch_seen && model_launch[model_count-1] == last_launch);
+      end
+    end
+  end
+
   // The queue frees its entry when it loads the last beat
   always_ff @(posedge clk) begin
     if (rst || head_done) pop_done_q <= 1'b0;
