@@ -29,6 +29,7 @@ PROOFS = [
     ("order_free_list_4", "szp_order_free_list.sby", "handles_4", 300),
     ("egress_queue_3", "szp_egress_queue.sby", "depth_3", 300),
     ("lookup_freelist_4", "szp_lookup_freelist.sby", "handles_4", 300),
+    ("audit_fifo", "szp_audit_fifo.sby", "full", 300),
 ]
 
 # Proofs that run and are reported but do not fail the target, each with its reason
