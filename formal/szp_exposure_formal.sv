@@ -306,18 +306,152 @@ module szp_exposure_formal
   always_comb begin
     if (started && !rst) begin
       assert (dut.ledger_event.order_account == order_write);
-      assert (dut.ledger_event.exec_account == exec_write);
       if (order_write) begin
         assert (dut.u_ledger.account_order_index == order_account);
         assert (dut.ledger_event.account_order == order_expected);
       end
+`ifndef ORDER_HALF
+      assert (dut.ledger_event.exec_account == exec_write);
+`endif
+`ifndef ORDER_HALF
       if (exec_write) begin
         assert (dut.u_ledger.account_exec_index == exec_account);
         assert (dut.ledger_event.account_exec.released_buy == exec_expected.released_buy);
         assert (dut.ledger_event.account_exec.released_sell == exec_expected.released_sell);
         assert (dut.ledger_event.account_exec.net == exec_expected.net);
       end
+`endif
     end
   end
+
+`ifdef ORDER_HALF
+  // Invariants that tie the order half of the pipeline to the serial ledger
+  localparam int unsigned SWEEP_ROWS = (NUM_ACCOUNTS > NUM_HANDLES) ? NUM_ACCOUNTS : NUM_HANDLES;
+
+  account_order_t serial_order[NUM_ACCOUNTS];
+  account_order_t stored_order[NUM_ACCOUNTS];
+  account_order_t ahead_reserve;
+  account_order_t own_reserve;
+  logic [ACCOUNT_INDEX_W-1:0] stage_account[1:DEPTH];
+  logic stage_known[1:DEPTH];
+
+  always_comb begin
+    for (int a = 0; a < int'(NUM_ACCOUNTS); a++) begin
+      serial_order[a].reserved_buy = reserved_buy[a];
+      serial_order[a].reserved_sell = reserved_sell[a];
+      stored_order[a] = dut.u_ledger.u_account_order.g_array.mem[a];
+      if (dut.u_ledger.account_order_write_q && dut.u_ledger.account_order_index_q == a) begin
+        stored_order[a] = dut.u_ledger.account_order_data_q;
+      end
+    end
+    for (int stage = 1; stage <= int'(DEPTH); stage++) begin
+      stage_account[stage] = record_q[stage].ord_account[ACCOUNT_INDEX_W-1:0];
+      stage_known[stage] = record_q[stage].ord_active
+          && record_q[stage].ord_account < ACCOUNT_FIELD_W'(NUM_ACCOUNTS);
+    end
+  end
+
+  always_comb begin
+    ahead_reserve = '0;
+    own_reserve = '0;
+    if (started && !rst) begin
+      // Harness records, accepts and the slots of the unit agree
+      assert (accept_one_q == dut.accept_one_q && accept_two_q == dut.accept_two_q);
+      for (int stage = 1; stage <= int'(DEPTH); stage++) begin
+        assert (record_q[stage].ord_active == dut.stage_q[stage].ord_active);
+        if (record_q[stage].ord_active) begin
+          assert (record_q[stage].ord_account == dut.stage_q[stage].ord_account);
+          assert (dut.stage_q[stage].ord_account_ok
+                  == (record_q[stage].ord_account < ACCOUNT_FIELD_W'(NUM_ACCOUNTS)));
+          if (stage > int'(DELTA_STAGE)) begin
+            assert (record_q[stage].order_on == dut.stage_q[stage].delta.order_on);
+            assert (record_q[stage].order_sell == dut.stage_q[stage].delta.order_sell);
+            assert (nwiden(record_q[stage].reserve) == dut.stage_q[stage].delta.reserve);
+          end
+          for (int j = 1; stage + j <= int'(DEPTH); j++) begin
+            assert (dut.stage_q[stage].ord_match.order_account[j]
+                    == (dut.stage_q[stage+j].ord_active
+                        && dut.stage_q[stage+j].ord_account == dut.stage_q[stage].ord_account));
+          end
+        end
+      end
+      assert (dut.row_read_q[0] == (dut.stage_q[5].ord_active || dut.stage_q[5].rb_active));
+      assert (dut.row_valid_q[0] == (dut.stage_q[6].ord_active || dut.stage_q[6].rb_active));
+
+      // Ledger rows, with the write-back register ahead of the RAM
+      if (dut.init_busy) begin
+        assert (32'(dut.u_ledger.sweep_row) < SWEEP_ROWS);
+        assert (!dut.u_ledger.account_order_write_q);
+        for (int a = 0; a < int'(NUM_ACCOUNTS); a++) begin
+          assert (serial_order[a] == '0);
+          if (a < int'(dut.u_ledger.sweep_row)) assert (stored_order[a] == '0);
+        end
+        for (int stage = 1; stage <= int'(DEPTH); stage++) begin
+          assert (!dut.stage_q[stage].ord_active && !dut.stage_q[stage].rb_active);
+        end
+      end else begin
+        for (int a = 0; a < int'(NUM_ACCOUNTS); a++) begin
+          assert (stored_order[a] == serial_order[a]);
+        end
+      end
+
+      // Rows on their way from the RAM, and the lane's view from then on
+      if (stage_known[4]) begin
+        if (dut.u_order_view.view_q[4].account_order_known) begin
+          assert (dut.u_order_view.view_q[4].account_order == serial_order[stage_account[4]]);
+        end
+
+        // The read at stage 4 misses a row still in the write-back register
+        if (dut.u_ledger.account_order_write_q
+            && dut.u_ledger.account_order_index_q == stage_account[4]) begin
+          assert (dut.u_order_view.view_q[4].account_order_known);
+        end
+      end
+      if (stage_known[5]) begin
+        if (dut.u_order_view.view_q[5].account_order_known) begin
+          assert (dut.u_order_view.view_q[5].account_order == serial_order[stage_account[5]]);
+        end else begin
+          assert (dut.u_ledger.account_order_read[0]
+                  == serial_order[stage_account[5]]);
+        end
+      end
+      if (stage_known[6]) begin
+        if (dut.u_order_view.view_q[6].account_order_known) begin
+          assert (dut.u_order_view.view_q[6].account_order == serial_order[stage_account[6]]);
+        end else begin
+          assert (dut.u_ledger.account_order_row[0] == serial_order[stage_account[6]]);
+        end
+      end
+      for (int stage = 7; stage <= int'(DEPTH); stage++) begin
+        if (stage_known[stage]) begin
+          assert (dut.u_order_view.view_q[stage].account_order_known);
+          assert (dut.u_order_view.view_q[stage].account_order
+                  == serial_order[stage_account[stage]]);
+        end
+      end
+
+      // Both variants of the slot one ahead at stage 9
+      if (stage_known[DEPTH-1]) begin
+        if (record_q[DEPTH].ord_active && record_q[DEPTH].order_on
+            && record_q[DEPTH].ord_account == record_q[DEPTH-1].ord_account) begin
+          if (record_q[DEPTH].order_sell) ahead_reserve.reserved_sell = nwiden(record_q[DEPTH].reserve);
+          else ahead_reserve.reserved_buy = nwiden(record_q[DEPTH].reserve);
+        end
+        if (record_q[DEPTH-1].order_on) begin
+          if (record_q[DEPTH-1].order_sell) own_reserve.reserved_sell = nwiden(record_q[DEPTH-1].reserve);
+          else own_reserve.reserved_buy = nwiden(record_q[DEPTH-1].reserve);
+        end
+        for (int one = 0; one < 2; one++) begin
+          assert (nsum(dut.u_order_math.buy_sum_q[{accept_one_q, 1'(one)}])
+                  == serial_order[stage_account[DEPTH-1]].reserved_buy
+                  + (one != 0 ? ahead_reserve.reserved_buy : '0) + own_reserve.reserved_buy);
+          assert (nsum(dut.u_order_math.sell_sum_q[{accept_one_q, 1'(one)}])
+                  == serial_order[stage_account[DEPTH-1]].reserved_sell
+                  + (one != 0 ? ahead_reserve.reserved_sell : '0) + own_reserve.reserved_sell);
+        end
+      end
+    end
+  end
+`endif
 
 endmodule
