@@ -7,9 +7,11 @@ harness drives the unit's inputs freely, constrained only by what the
 interface specification guarantees, keeps shadow state (an occupancy counter,
 a reference queue, a serial ledger or one tracked entry) and states its
 properties as immediate assertions, because Yosys does not take implications
-or sequences. The properties of the exposure and epoch proofs are also
-written as concurrent assertions in ``szp_exposure_proof_chk`` and
-``szp_epoch_proof_chk``, which are bound into every top-level simulation.
+or sequences. Where a proof is a k-induction, the harness also asserts the
+invariants that make it inductive, and they are proven with the properties.
+The properties of the exposure, epoch, egress queue and audit FIFO proofs are
+also written as concurrent assertions in bound checkers, which are on in every
+top-level simulation.
 
 Running the proofs
 ------------------
@@ -17,8 +19,9 @@ Running the proofs
 ``make formal`` runs ``formal/run_formal.py`` on two cores. Each proof has its
 own time limit (300 s unless the table in ``run_formal.py`` gives more), and
 the target fails on a failed, undecided or timed-out proof and on a tool that
-cannot be run. A proof listed in ``KNOWN_ISSUES`` of ``run_formal.py`` is run
-and reported with its reason but does not fail the target. You can run single
+cannot be run. A proof listed in ``KNOWN_ISSUES`` of ``run_formal.py`` would be
+run and reported with its reason without failing the target, and none is
+listed. You can run single
 proofs with ``--only``, for example
 ``python3 formal/run_formal.py --build-dir build/formal --only epoch_stamp``. The summary gives each proof's outcome, its
 engine and whether it is unbounded or bounded to a depth. CI runs the target
@@ -72,8 +75,13 @@ Proofs
      - 251 s
    * - ``egress_queue_3``
      - ``szp_egress_queue`` with ``DEPTH`` 3
-     - ``abc pdr``, unbounded, does not converge (known issue)
-     - over 300 s
+     - ``smtbmc`` with yices, k-induction of depth 12, unbounded
+     - 68 s
+   * - ``audit_fifo``
+     - ``szp_audit_fifo`` with the banks, commit queue and high-water level
+       of ``szp_audit``, 16-bit records
+     - ``smtbmc`` with yices, k-induction of depth 3, unbounded
+     - 19 s
    * - ``lookup_freelist_4``
      - ``szp_lookup_freelist`` with ``NUM_HANDLES`` 4
      - ``abc pdr``, unbounded
@@ -159,6 +167,30 @@ that loses, repeats or misplaces a delta of a record ahead gives a different
 value. The gross, the positions ledger and the verdicts are not part of the
 proof.
 
+The task ``order_half`` of ``formal/szp_exposure.sby`` is a k-induction of
+depth 2 for the reservations alone, and it is not part of ``make formal``
+because its induction step does not finish. Its invariants tie every pipeline
+register that the reserved notional passes to the serial ledger:
+
+* the harness records agree with the unit's slots (active bit, account, the
+  order's delta from stage 9) and with the two accept registers,
+* each active order's match bit against a slot ahead is set exactly when that
+  slot holds an active order of the same account,
+* the account RAM, with the write-back register ahead of it, equals the
+  serial ledger, and the initialization sweep has cleared the rows below its
+  pointer,
+* the lane's view equals the serial ledger at every stage from 4 to L, taken
+  from the captured write where one is known and otherwise from the RAM read
+  data at stage 5 and the registered row at stage 6, and a row still in the
+  write-back register at stage 4 is known,
+* at stage 9 both sums for the accept of the slot one ahead equal the serial
+  ledger plus that slot's reservation, where accepted, and this order's.
+
+Its base case passes, but the induction step ran for 30 minutes with
+``bitwuzla`` on a loaded machine without finishing, and a single-step
+induction on the same model did not finish within 10 minutes either. It is
+therefore no result.
+
 Epochs
 ~~~~~~
 
@@ -205,6 +237,62 @@ states that:
 * without a stall since the queue was last empty, a record starts exactly in
   the cycle before its launch, so its first beat is shown at the launch.
 
+The proof is a k-induction of depth 12 with ``smtbmc`` and yices. It holds
+because the harness also asserts invariants that tie the reference queue to
+the queue's own state, and each of them is proven with the properties:
+
+* every record not yet freed sits in the slot that its place in the reference
+  queue gives from ``read_index``, with its launch, and the write and due
+  pointers lie ``count`` and ``due_count`` slots beyond the head,
+* a record beyond the due pointer is no gate cancel, launches 1 to 8 cycles
+  ahead and at least one record time after the record before it,
+* without a stall, only a gate cancel waits once due, in the cycle after its
+  insertion, and a gate cancel in flight sends one beat a cycle inside its
+  window,
+* the head in flight, ``sending``, the beat number and the output register
+  agree with the reference queue's head and the beats already taken.
+
+``DEPTH`` 3 is proven in ``make formal``. The depth changes only where the
+pointers wrap, and 3 is not a power of two. The task ``depth_6`` (the size of
+the ``m_ord`` buffer) passes the base case but its induction step did not
+finish within 15 minutes, so it is left out.
+
+Audit FIFO
+~~~~~~~~~~
+
+The audit FIFO harness builds ``szp_audit_fifo`` with the sizes of
+``szp_audit`` (two banks of 56 records on the RAM, a commit queue of 16 and a
+high-water level of 80) and records of 16 bits, because the data does not
+reach the properties. Up to two records arrive in each cycle, a commit can be
+written in any cycle in which ``commit_full`` is low (``szp_config_regs``
+refuses it otherwise), and ``m_aud_tready`` is free. A record can form only 11
+to 15 cycles after a cycle in which the hold was low, which covers a slot
+record (formed at S+11, with S at most T+4) and a gate cancel (which starts
+only while the hold is low). This allows two records in every cycle, more than
+the slot rule gives. The proof states that no bank is pushed while full and
+that no commit is staged onto a valid queue entry, so no record is lost.
+
+The proof is a k-induction of depth 3 with ``smtbmc`` and yices, and it rests
+on these invariants, proven with the properties:
+
+* each bank's ``count`` is the sum of its RAM, read and output stage entries,
+  at most ``BANK_DEPTH``, and ``full`` follows it,
+* the two banks differ by the difference of the write and read bank pointers,
+* the hold follows the load of the cycle before, and for every cycle i back
+  in which the hold was low the banks and the write register hold at most
+  79 + 2i records, and never more than 111,
+* the waiting commit count equals the queue entries, the staged commit and
+  the commits in the output register, the entries form one run from
+  ``queue_head`` to ``queue_tail``, and ``commit_full`` is set exactly when 16
+  wait.
+
+The task ``small`` proves the same with banks of 18 and a high-water level of
+4, which leaves the same single place of slack. With a high-water level of 6
+in that build, ``abc bmc3`` finds a bank overflow in 21 cycles, which shows
+that the properties can fail and that the rule has no more slack than stated.
+The order of the records on ``m_aud`` and their numbering are not part of the
+proof.
+
 Positions index free list
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -230,11 +318,33 @@ follows both versions of every entry of the four limit tables and checks
 every pipeline read and every staging write. Both are compiled into every
 top-level test through ``rtl/szp_sva.f``, and their binds sit in their own
 files, because the unit testbenches compile ``szp_common_bind.sv`` without
-them. Verilator lint of both builds with the checkers is clean. No top-level
-test with these checkers had finished at the time of writing, because the
-testbench builds had not completed, so the checkers have not yet been shown to
-pass in simulation.
+them.
 
+``szp_egress_queue_chk`` keeps the egress queue proof's reference queue for
+every queue of every session, and checks each beat, each start, ``count`` and
+the launch cycle against it. The audit FIFO proof's properties are checked in
+simulation by ``szp_fifo_checker`` (no push into a full bank) and
+``szp_audit_fifo_chk`` (the commit limit, the commit queue and the order and
+numbering of every record).
+
+A checker was shown to fire by running its unit test on a copy of the tree
+with one planted fault:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Planted fault
+     - Test and result
+   * - ``szp_egress_queue_chk``
+     - ``mark`` compares the launch with ``cycle + 2``
+     - ``egress_launch`` fails on "record started before its launch without
+       a stall"
+   * - ``szp_egress_queue_chk``
+     - a gate cancel is written at ``read_index`` instead of the slot before
+       it
+     - ``egress_cancel`` fails on "beat not from the head of the queue in
+       order"
 Waived mutants
 ~~~~~~~~~~~~~~
 
@@ -264,13 +374,15 @@ third cycle, so the first active slot reaches L in cycle 13, and the bound
 reaches records at L with one active slot ahead. That covers the report of the
 same slot, the slot one ahead in both outcomes and the one-cycle accept
 selection, but not the four accept combinations of the two slots ahead, the
-forwarding from three to ten slots ahead or a row written before the read. The run
-bounded to 15 cycles takes about 200 s. A run to 18 cycles did not finish
-cycle 15 within 900 s, because each cycle past 13 takes from 40 s to several
-minutes in the solver. Those
-distances are checked in simulation by ``szp_exposure_proof_chk`` only. The
-gross, the positions ledger and the verdicts are not proven, and the fill
-multiplier is replaced in the proof.
+forwarding from three to ten slots ahead or a row written before the read.
+A full pipeline of active slots on both sessions ahead of L needs a bound of
+about 24 cycles, and a run to 26 cycles with ``bitwuzla`` spent over three
+minutes in cycle 14 alone, so no such bound is within reach. The induction of
+the reservations (``order_half``) does not finish, as described above, and no
+induction of the released and net notional has finished. Those distances are
+therefore checked in simulation by ``szp_exposure_proof_chk`` only. The gross,
+the positions ledger and the verdicts are not proven, and the fill multiplier
+is replaced in the proof.
 
 The epoch stamp, the staging hold and the staging tag are proven unbounded,
 but the reads are bounded to 20 cycles. That reaches commits in every cycle of
@@ -279,15 +391,12 @@ but not a staging write that lands after its hold and the reads that follow
 it. The epoch registers are not written in either proof, and the tick check is
 replaced.
 
-The egress queue proof does not converge. ``abc pdr`` proves some of its
-properties within seconds but leaves the beat order, the launch timing and the
-count open after 300 s with ``DEPTH`` 3, after 15 minutes with ``DEPTH`` 6,
-and after several minutes with ``DEPTH`` 2, and a bounded run with
-``smtbmc`` reached only a few cycles. It is a known issue in ``make formal``,
-and the queue is covered by ``szp_egress_queue_chk`` and the top-level tests
-only. The harness probably needs invariants that tie the reference queue to
-the queue's slots and due pointer, for a k-induction proof.
+The egress queue is proven with ``DEPTH`` 3 only. The induction with
+``DEPTH`` 6 did not finish within 15 minutes.
 
-The audit FIFO has no proof yet. A first audit FIFO harness did not converge
-with ``abc pdr`` within 500 s, either with the specification's sizes or with
-8-entry banks, and it was left out.
+The audit FIFO proof covers the loss of a record through a full bank or an
+overflowing commit queue, with the hold rule taken as an assumption on when
+records can form. It does not cover the order or numbering of the records on
+``m_aud``, which ``szp_audit_fifo_chk`` checks in simulation. A bounded run of
+that order with one marked record among blank ones took 13 s for its seventh
+cycle with ``abc bmc3`` and grew with every cycle, and it was left out.

@@ -141,7 +141,7 @@ The list holds every missed target, failing test and weakness found.
 12. The testbench places each gate cancel in the slot that its audit record names, because the specification leaves that slot free, and accepts that slot only if it belongs to the gate cancel's session, carries no order record, comes after the sweep starts and after the session's previous gate cancel, and has its L before the first beat on `m_ord`, and only if that first beat meets the Tk+320+n*gap bound where the bound applies. While a gate cancel's audit record is still outstanding, the testbench treats an empty `m_aud` as proof that no earlier gate cancel is to come only from 32 cycles after the L in question, because the specification gives no cycle for the audit FIFO write. Records open at a reset are not checked in `reset_mid_traffic`, `reset_mid_traffic_large` and `kill_reset_large` (`+audit_lost_at_reset`). The placement of a commit's audit record is checked against the looser rule that no record after a commit comes from a slot whose L is before Tc. Two allowances of the testbench are its own, because the specification gives no cycle for a gate cancel dropped at L: after a dropped gate cancel `s_ord` may stay held for `SESSION_CANCEL_GAP`+40 cycles, and the `s_exe` hold allowance counts gate cancels sent again until they are applied rather than until they take a slot.
 13. The kill tests written before the model placed gate cancels in their slots (`kill_global`, `kill_account`, the mass cancel tests and others) still hold the venue back while gate cancels leave, and the mass cancel tests have the venue refuse no cancels. The venue answers and refuses during kills in `kill_live_venue`, `kill_account_live`, `random_kill_live`, their large versions, `kill_cancel_refused`, `gate_cancel_replace_race` and `random_kill_mix`. The model flags every order of a killed target that is still live at quiescence with no cancel pending.
 14. `make test-long` was not run on this tree. `throughput_200k` last passed on an earlier release's tree, and `coid_churn_200k` stays a known issue until it passes in a full run.
-15. The exposure forwarding proof is bounded to 15 cycles, so it reaches records at L with one active slot ahead: the four accept combinations of the two slots ahead and the forwarding from three to ten slots ahead are checked in simulation only, by `szp_exposure_proof_chk`, and the gross, the positions ledger and the verdicts are not proven. The epoch reads are bounded to 20 cycles, which does not reach a staging write that lands after its hold. The egress queue proof does not converge (a known-issue proof in `make formal`), and the audit FIFO under the high-water rule and the commit reserve has no finished proof (`abc pdr` did not converge within 900 s).
+15. The exposure forwarding proof is bounded to 15 cycles, so it reaches records at L with one active slot ahead: the four accept combinations of the two slots ahead and the forwarding from three to ten slots ahead are checked in simulation only, by `szp_exposure_proof_chk`, and the gross, the positions ledger and the verdicts are not proven. An induction of the reservations with invariants that tie the pipeline to a serial ledger does not finish its induction step, and a bound that reaches a full pipeline (about 24 cycles) is out of reach of the solver. The epoch reads are bounded to 20 cycles, which does not reach a staging write that lands after its hold. The egress queue is proven unbounded with `DEPTH` 3 only, and the audit FIFO proof covers loss through a full bank or commit queue but not the order of the records on `m_aud`.
 16. `make coverage` fails, because three cover points are never hit: an anomaly for a full positions table (`c_anomaly_position_full`), a `CAPACITY_COID` reject (`c_reject_capacity_coid`) and a lookup of an instrument while an eviction chain moves it (`c_lookup_during_eviction`, one of the corner cases of the requirements). It is therefore not part of `.ci/run`. The line and branch figures are above the target in both builds.
 17. `.ci/run` has not been timed on a two-core machine, and no full `.ci/run` passed on this tree before it was handed over: the last rehearsal on a fresh clone ran lint, elaboration, the proofs and every test in 44 minutes on the shared 8-core machine and stopped on five tests since fixed, and the mutants were run on their own afterwards. The sum of its CPU time (197 minutes for lint, elaboration, proofs and tests) puts a two-core run near 100 minutes with the mutants, over the 30-minute aim.
 18. Of the units of `PNR_UNITS` only `szp_framer` has passed `make pnr`. `szp_decision`, `szp_issue`, `szp_egress` and `szp_kill_sweep` were not run to the end, and the larger units have no layout size, so the release's layout check has not passed. The whole block has no gate-level test, because it has not been synthesized as one netlist by the flow (the small build maps to about 975,000 cells). `make gate-sim` passes for `szp_framer`, `szp_egress`, `szp_decision` and `szp_issue`, whose netlists leave reset from unknown values with every valid, ready and flag output known.
