@@ -7,8 +7,9 @@ harness drives the unit's inputs freely, constrained only by what the
 interface specification guarantees, keeps shadow state (an occupancy counter,
 a reference queue, a serial ledger or one tracked entry) and states its
 properties as immediate assertions, because Yosys does not take implications
-or sequences. Where a proof is a k-induction, the harness also asserts the
-invariants that make it inductive, and they are proven with the properties.
+or sequences. The egress queue, audit FIFO and reservation harnesses also
+assert the invariants that their k-induction needs, and these are proven with
+the properties.
 The properties of the exposure, epoch, egress queue and audit FIFO proofs are
 also written as concurrent assertions in bound checkers, which are on in every
 top-level simulation.
@@ -76,12 +77,12 @@ Proofs
    * - ``egress_queue_3``
      - ``szp_egress_queue`` with ``DEPTH`` 3
      - ``smtbmc`` with yices, k-induction of depth 12, unbounded
-     - 68 s
+     - 120 s
    * - ``audit_fifo``
      - ``szp_audit_fifo`` with the banks, commit queue and high-water level
        of ``szp_audit``, 16-bit records
      - ``smtbmc`` with yices, k-induction of depth 3, unbounded
-     - 19 s
+     - 7 s
    * - ``lookup_freelist_4``
      - ``szp_lookup_freelist`` with ``NUM_HANDLES`` 4
      - ``abc pdr``, unbounded
@@ -90,7 +91,11 @@ Proofs
 The times are from one run of each proof on a shared 8-core machine at a load
 average of about 8, with ``make formal`` running two proofs side by side, and
 they vary with the load. The epoch proofs were run on their own after their
-harness was changed to count only the commits that the slave accepts.
+harness was changed to count only the commits that the slave accepts. The
+egress queue and audit FIFO times are from a later run of ``make formal`` at a
+load average of about 23, which passed all 13 proofs in 742 s. In that run the
+exposure proof took 376 s and the epoch reads 460 s, so the target should stay
+near 10 minutes on a quiet two-core machine.
 
 FIFO
 ~~~~
