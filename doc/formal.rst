@@ -94,8 +94,8 @@ they vary with the load. The epoch proofs were run on their own after their
 harness was changed to count only the commits that the slave accepts. The
 egress queue and audit FIFO times are from a later run of ``make formal`` at a
 load average of about 23, which passed all 13 proofs in 742 s. In that run the
-exposure proof took 376 s and the epoch reads 460 s, so the target should stay
-near 10 minutes on a quiet two-core machine.
+exposure proof took 376 s and the epoch reads 460 s. The target has not been
+timed on a two-core machine.
 
 FIFO
 ~~~~
@@ -327,7 +327,9 @@ them.
 
 ``szp_egress_queue_chk`` keeps the egress queue proof's reference queue for
 every queue of every session, and checks each beat, each start, ``count`` and
-the launch cycle against it. The audit FIFO proof's properties are checked in
+the launch cycle against it. The egress unit tests (``egress_*``) pass with
+it. No top-level test had finished with it at the time of writing, because the
+testbench build had not completed. The audit FIFO proof's properties are checked in
 simulation by ``szp_fifo_checker`` (no push into a full bank) and
 ``szp_audit_fifo_chk`` (the commit limit, the commit queue and the order and
 numbering of every record).
