@@ -191,10 +191,10 @@ register that the reserved notional passes to the serial ledger:
 * at stage 9 both sums for the accept of the slot one ahead equal the serial
   ledger plus that slot's reservation, where accepted, and this order's.
 
-Its base case passes, but the induction step ran for 30 minutes with
-``bitwuzla`` on a loaded machine without finishing, and a single-step
-induction on the same model did not finish within 10 minutes either. It is
-therefore no result.
+Its base case passes, but the induction step ran for 16 minutes with
+``bitwuzla`` on a loaded machine without finishing, until the run's 30-minute
+limit stopped it, and a single-step induction on the same model did not finish
+within 10 minutes either. It is therefore no result.
 
 Epochs
 ~~~~~~
