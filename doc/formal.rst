@@ -327,9 +327,9 @@ them.
 
 ``szp_egress_queue_chk`` keeps the egress queue proof's reference queue for
 every queue of every session, and checks each beat, each start, ``count`` and
-the launch cycle against it. The egress unit tests (``egress_*``) pass with
-it. No top-level test had finished with it at the time of writing, because the
-testbench build had not completed. The audit FIFO proof's properties are checked in
+the launch cycle against it. The egress unit tests (``egress_*``) and the
+top-level test ``random_mix`` of the small build pass with it. No test of the
+large build has been run with it. The audit FIFO proof's properties are checked in
 simulation by ``szp_fifo_checker`` (no push into a full bank) and
 ``szp_audit_fifo_chk`` (the commit limit, the commit queue and the order and
 numbering of every record).
