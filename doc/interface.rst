@@ -727,11 +727,12 @@ An entry is allocated by the first accepted order or the first fill of its
 pair. It is freed when an execution report leaves P, OB and OS all zero. At that moment its net
 notional leaves G and restarts from zero when the pair is allocated again,
 while NET keeps its value. Orders cannot take the last 64 free entries, so a
-fill always finds one. An order that needs a new entry is therefore accepted
-while at most ``NUM_HANDLES`` - 65 entries are in use, so the first
-``CAPACITY_POSITIONS`` reject comes with 65,472 pairs open in the large build
-and 8,128 in the small one. The entries are kept in a hash table, so a set of
-pairs chosen against its hash can meet the reject earlier.
+fill finds one unless fills alone have taken them. An order that needs a new
+entry is therefore accepted while at most ``NUM_HANDLES`` - 65 entries are in
+use, so the first ``CAPACITY_POSITIONS`` reject comes with 65,472 pairs open in
+the large build and 8,128 in the small one. The entries are kept in a hash
+table, so a set of pairs chosen against its hash can meet the reject earlier
+(see `Hash tables`_).
 
 Exposure limits
 ~~~~~~~~~~~~~~~
@@ -1039,7 +1040,134 @@ not take it), not found, or bad index.
 An instrument insert or delete meets orders in flight. An order whose slot
 comes before the command takes effect sees the old table, an order whose slot
 comes after sees the new one, and an order whose slot falls in between may see
-either.
+either. The command takes effect after the cycle of its ``INSTR_CMD`` write and
+no later than the first cycle in which ``INSTR_STATUS`` reads not busy. An
+order that names an instrument which the table already holds always finds it,
+also while the table moves that instrument between its places (see `Hash
+tables`_).
+
+Hash tables
+-----------
+
+The gate keeps instruments, COIDs and account-instrument entries in three hash
+tables of the same shape. Each table has two ways of *R* rows, every row holds
+up to four entries, and a stash holds four more. An entry sits in row
+*h*\ :sub:`0` mod *R* of way 0, in row *h*\ :sub:`1` mod *R* of way 1 or in
+the stash. Entries move between these places in the background, but a key that
+the table holds is always found. You need the hashes only to choose keys that
+share rows, for example to reach the capacity cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 15 15
+
+   * - Table
+     - Key
+     - *R*, large build
+     - *R*, small build
+   * - Instruments
+     - instrument ID
+     - 8,192
+     - 1,024
+   * - COIDs
+     - session number times 2^64, plus ``coid``
+     - 16,384
+     - 2,048
+   * - Account-instrument entries
+     - ``account`` times 2^32, plus the instrument ID
+     - 16,384
+     - 2,048
+
+*R* is ``NUM_INSTRUMENTS``/4 for instruments and ``NUM_HANDLES``/4 for the
+other two tables. The session number of a COID key is the session of the
+stream that carried the record.
+
+Hash functions
+~~~~~~~~~~~~~~
+
+The key is zero-extended to 96 bits and split into the 32-bit words
+*w*\ :sub:`0` (bits 31:0), *w*\ :sub:`1` (bits 63:32) and *w*\ :sub:`2`
+(bits 95:64). All operations are on 32-bit unsigned words: ``^`` is XOR, ``&``
+AND, ``~`` NOT, ``<<`` and ``>>`` are logical shifts and ``rotl(x, n)`` rotates
+left by *n* bits. Two helpers are used:
+
+.. code-block:: text
+
+   spread(x, a, b, c):    x = x ^ (x << a);  x = x ^ (x >> b);  return x ^ (x << c)
+   round(x, l, h, a, b):  x = x ^ (~rotl(x, l) & rotl(x, h))
+                          x = x ^ (x << a);  return x ^ (x >> b)
+
+   m0 = spread(w0 ^ 0x9E3779B9, 13, 17, 5)
+        ^ rotl(spread(w1 ^ 0x7F4A7C15, 7, 9, 8), 11)
+        ^ rotl(spread(w2 ^ 0x94D049BB, 5, 13, 11), 22)
+   h0 = round(round(round(m0, 1, 2, 13, 17), 5, 9, 5, 16), 3, 14, 7, 11)
+
+   m1 = rotl(spread(w0 ^ 0x85EBCA6B, 7, 9, 8), 16)
+        ^ rotl(spread(w1 ^ 0xC2B2AE35, 5, 13, 11), 3)
+        ^ rotl(spread(w2 ^ 0x27D4EB2F, 13, 17, 5), 27)
+   h1 = round(round(round(m1, 2, 7, 7, 9), 1, 11, 8, 13), 4, 13, 5, 16)
+
+The row of a way is the low log2 *R* bits of its hash. You can check an
+implementation against these values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - *h*\ :sub:`0`
+     - *h*\ :sub:`1`
+   * - Instrument ID 1
+     - 0x0F66CE68
+     - 0x3D5CA4A6
+   * - Instrument ID 0x12345678
+     - 0x51AEFBEA
+     - 0xEAB683AC
+   * - COID 7 of session 2
+     - 0xA36E3BB0
+     - 0x1C7E91F5
+   * - Account 3, instrument ID 1,000
+     - 0xAFC5BBE9
+     - 0xBF27CDEC
+
+Capacity
+~~~~~~~~
+
+Two keys share a row when they have the same *h*\ :sub:`0` row or the same
+*h*\ :sub:`1` row. A key finds no room only when both of its rows hold four
+entries and the stash is full, which needs at least eight other keys in the
+table that share a row with it. Keys that share no rows, for example
+consecutive IDs, therefore fill a table to its capacity without a refusal.
+
+An instrument insert reports full only when at least eight instruments in the
+table share a row with its ID.
+
+A new order is refused with ``CAPACITY_COID`` only in one of these cases:
+
+* At least eight other COIDs in the table share a row with its key. The table
+  holds the COID of every live order from the ledger stage of its new order,
+  and the COID of an order that became terminal until two cycles after that
+  ledger stage.
+* Removals are waiting. Every position of a bucket (way 0 or 1, position 0 to
+  3) is one RAM across all rows, which takes one write per cycle. When the COID
+  of an order that becomes terminal must be removed from a RAM that a new
+  entry is written to in the same cycle, the removal waits, and while four or
+  more removals wait the gate can place new COIDs in the stash instead. A new
+  order can then be refused when the stash is full, and an order whose COID is
+  still held by a terminal order even when the stash has room. This case needs
+  at least four orders of any session to have become terminal in the 256
+  cycles before the order's ledger stage.
+
+A new order or a replace that needs a new account-instrument entry is refused
+with ``CAPACITY_POSITIONS`` when the count rule of `Exposure`_ says so, and
+otherwise only when at least eight other entries in use share a row with its
+pair. A fill that needs a new entry finds the table full only when every one
+of the ``NUM_HANDLES`` entries is in use, which only fills can bring about
+because orders leave the last 64 to them, or when at least eight other entries
+in use share a row with its pair. An entry counts as in use from the ledger
+stage that allocates it until two cycles after the ledger stage that frees it,
+and the execution report of the same slot comes first. A fill that finds the
+table full changes no account-instrument entry and carries anomaly bit 6 (see
+`Audit record`_).
 
 Reference prices
 ----------------
