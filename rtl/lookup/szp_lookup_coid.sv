@@ -71,8 +71,8 @@ module szp_lookup_coid
   logic [2:1] pend_hit;
   logic [2:1][VALUE_W-1:0] pend_value;
   loc_t [2:1] pend_loc;
-  logic [2:1][1:0] pend_delete_valid;
-  delete_t [2:1][1:0] pend_delete;
+  logic [2:1][2:0] pend_delete_valid;
+  delete_t [2:1][2:0] pend_delete;
 
   // Core
   logic core_result_valid;
@@ -117,6 +117,13 @@ module szp_lookup_coid
   logic [KEY_W-1:0] delete_resolve_key;
   logic location_remove;
   target_t location_target;
+
+  // Location removal, written one cycle after its match
+  logic location_pending;
+  target_t location_pending_target;
+  delete_t location_pending_entry;
+  target_t insert_last;
+  logic location_apply;
 
   // Generation last removed per handle
   removed_t removed_data;
@@ -242,13 +249,14 @@ module szp_lookup_coid
       .wr_data(removed_write_data)
   );
 
-  // Share the lookup port with keyed retries in cycles without an order
+  // Share the lookup port with keyed retries in cycles without an order. A retry removes in its
+  // third cycle, so it skips the cycle of a location read, whose removal comes in the same cycle.
   always_comb begin
     retry_head = '0;
     for (int slot = RETRY_DEPTH - 1; slot >= 0; slot--) begin
       if (retry_valid[slot]) retry_head = ($clog2(RETRY_DEPTH))'(slot);
     end
-    retry_issue = (|retry_valid) && !look_valid && !delete_valid && !init_valid;
+    retry_issue = (|retry_valid) && !look_valid && !delete_request && !init_valid;
     lane_valid = look_valid || retry_issue;
     lane_key = look_valid ? look_key : retry_entry[retry_head].key;
   end
@@ -296,10 +304,12 @@ module szp_lookup_coid
         );
       end
     end
-    // A delete that is still reading the location table is confirmed one cycle later, and one
-    // that misses there is covered by the retry entries from then on
-    pend_delete_valid[1] <= {delete_request, delete_resolve && location_remove};
+    // A delete that is still reading the location table is confirmed one cycle later, one that
+    // matched is covered until its removal is written, and one that misses is covered by the
+    // retry entries from then on
+    pend_delete_valid[1] <= {location_pending, delete_request, delete_resolve && location_remove};
     pend_delete[1] <= {
+      location_pending_entry,
       delete_t'{key: delete_request_key, value: delete_request_value},
       delete_t'{key: delete_resolve_key, value: delete_resolve_value}
     };
@@ -308,6 +318,7 @@ module szp_lookup_coid
     pend_loc[2] <= pend_loc[1];
     pend_delete_valid[2][0] <= pend_delete_valid[1][0];
     pend_delete_valid[2][1] <= pend_delete_valid[1][1] && delete_resolve && location_remove;
+    pend_delete_valid[2][2] <= pend_delete_valid[1][2];
     pend_delete[2] <= pend_delete[1];
   end
 
@@ -434,7 +445,7 @@ module szp_lookup_coid
     state = core_result_track;
     if (pend_hit[2]) state.loc = pend_loc[2];
     found = '{key: stage_key[2], value: value};
-    for (int unsigned index = 0; index < 2; index++) begin
+    for (int unsigned index = 0; index < 3; index++) begin
       if (pend_delete_valid[2][index] && pend_delete[2][index] == found) hit = 1'b0;
     end
     if (retry_covers(found)) hit = 1'b0;
@@ -550,15 +561,31 @@ module szp_lookup_coid
     retry_target.sidx = core_result_track.loc.sidx;
     retry_remove = retry_stage_valid[2] && core_result_hit
         && core_result_value == retry_stage[2].value && core_result_track.loc.kind != LOC_NONE
-        && !retry_overwritten[2]
-        && !(insert_target[0].valid && insert_key[0] == retry_stage[2].key);
+        && !retry_overwritten[2];
 
     remove_target = '0;
-    if (location_remove) remove_target = location_target;
+    if (location_apply) remove_target = location_pending_target;
     else if (retry_remove) remove_target = retry_target;
   end
 
-  // Keep retries until a cycle without an order or a delete
+  // Register a matched removal, following this cycle's chain move, so that the location read
+  // ends at a register. A new order's insert of the same key in the cycle between overwrites
+  // the entry in place, so the removal is then dropped.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      location_pending <= 1'b0;
+      insert_last <= '0;
+    end else begin
+      location_pending <= location_remove;
+      insert_last <= insert_target[0];
+    end
+    location_pending_target <= follow_move(location_target, events.move);
+    location_pending_entry  <= '{key: delete_resolve_key, value: delete_resolve_value};
+  end
+
+  assign location_apply = location_pending && !target_same(location_pending_target, insert_last);
+
+  // Keep retries until a cycle without an order or a location read
   always_comb begin
     logic [RETRY_DEPTH-1:0] left;
     left = retry_valid;
@@ -588,10 +615,13 @@ module szp_lookup_coid
     end
     retry_stage <= {retry_stage[RETRY_LAST-1:1], retry_entry[retry_head]};
 
-    // An insert of the same key while the retry reads replaces the entry it found
+    // An insert of the same key while the retry reads, or in the cycle of its removal, replaces
+    // the entry it found. The insert of the removal's cycle is compared a cycle early, one stage
+    // before the insert, so the key compare stays off the removal's path.
     retry_overwritten[1] <= insert_target[0].valid && insert_key[0] == retry_entry[retry_head].key;
     retry_overwritten[2] <= retry_overwritten[1]
-        || (insert_target[0].valid && insert_key[0] == retry_stage[1].key);
+        || (insert_target[0].valid && insert_key[0] == retry_stage[1].key)
+        || (stage_plan[LAST-1].valid && stage_key[LAST-1] == retry_stage[1].key);
   end
 
   // Queue an invalidation when an insert overwrites a stale entry that is still present

@@ -194,6 +194,23 @@ package szp_lookup_pkg;
         target_same(target, '{valid: 1'b1, stash: 1'b0, way: way, pos: pos, row: row, sidx: '0});
   endfunction
 
+  // Follow a target through one cycle's chain move
+  function automatic target_t follow_move(input target_t target, input move_event_t move);
+    follow_move = target;
+    if (target.valid && move.valid) begin
+      if (target.stash && target.sidx == move.sidx) begin
+        follow_move.stash = 1'b0;
+        follow_move.way   = move.way;
+        follow_move.pos   = move.pos;
+        follow_move.row   = move.row;
+      end else if (!target.stash && move.swap && target.way == move.way && target.pos == move.pos
+                   && target.row == move.row) begin
+        follow_move.stash = 1'b1;
+        follow_move.sidx  = move.sidx;
+      end
+    end
+  endfunction
+
   // Location of a target
   function automatic loc_t loc_of(input logic valid, input logic stash, input logic way,
                                   input logic [1:0] pos, input logic [SIDX_W-1:0] sidx);
