@@ -372,6 +372,7 @@ module szp_lookup_ai
   end
 
   // Plan inserts at S+9, execution lane first
+  table_events_t plan_events;
   track_t [1:0] plan_track;
   logic [1:0][SLOTS-1:0] plan_free;
   logic [1:0][STASH_DEPTH-1:0] plan_stash;
@@ -416,8 +417,12 @@ module szp_lookup_ai
   endfunction
 
   always_comb begin
+    // Leave out this cycle's removal, which frees a position a cycle later for the plans, so the
+    // removal target's path ends before the full flag and the verdict
+    plan_events = events;
+    plan_events.remove.valid = 1'b0;
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      plan_track[lane] = track(stage_track[lane][PLAN], events);
+      plan_track[lane] = track(stage_track[lane][PLAN], plan_events);
       plan_free[lane]  = ~plan_track[lane].occ;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         for (int unsigned stage = LEDGER; stage < LAST; stage++) begin
