@@ -225,6 +225,8 @@ module szp_lookup_tb
   int unsigned cover_capacity_positions;
   int unsigned cover_capacity_coid;
   int unsigned seen_capacity_coid;
+  int unsigned allowed_capacity_coid;
+  longint delete_cycles[$];
   int unsigned cover_exe_full;
   int unsigned cover_combination_split;
   int unsigned cover_stale_delete;
@@ -751,6 +753,38 @@ module szp_lookup_tb
     end
   endtask
 
+  // Whether the specification allows CAPACITY_COID for a new order whose ledger stage is at L:
+  // four COID deletes in the 256 cycles before L, or eight COIDs in the table sharing a row
+  function automatic bit coid_refusal_allowed(slot_t x, longint ledger_cycle);
+    int unsigned recent;
+    int unsigned sharing;
+    bit [95:0] key;
+    if (!(x.ord_valid && x.ord_reason == REASON_NONE && x.ord_type == TYPE_NEW)) return 0;
+    recent = 0;
+    foreach (delete_cycles[index]) begin
+      if (delete_cycles[index] < ledger_cycle && delete_cycles[index] >= ledger_cycle - 256) begin
+        recent++;
+      end
+    end
+    if (recent >= 4) return 1;
+    key = {30'd0, coid_key(x.session, x.coid)};
+    sharing = 0;
+    foreach (coid_model[held]) begin
+      if (held != coid_key(x.session, x.coid) && (spec_row(
+              {30'd0, held}, 0, HANDLE_ROWS
+          ) == spec_row(
+              key, 0, HANDLE_ROWS
+          ) || spec_row(
+              {30'd0, held}, 1, HANDLE_ROWS
+          ) == spec_row(
+              key, 1, HANDLE_ROWS
+          ))) begin
+        sharing++;
+      end
+    end
+    return sharing >= 8;
+  endfunction
+
   // Compare stage 9 verdicts with the prediction
   task automatic check_stage9();
     int unsigned at;
@@ -764,6 +798,14 @@ module szp_lookup_tb
                    coid_model.size());
         end
         seen_capacity_coid++;
+      end
+      if (lookup.ord_reason[combination] == REASON_CAPACITY_COID
+          && ring[at].exp_reason[combination] == REASON_NONE && scenario == "collide") begin
+        // The specification lets a new order be refused while removals wait
+        if (coid_refusal_allowed(ring[at], cycle + 1)) begin
+          ring[at].exp_reason[combination] = REASON_CAPACITY_COID;
+          allowed_capacity_coid++;
+        end
       end
       if (lookup.ord_reason[combination] != ring[at].exp_reason[combination]) begin
         error($sformatf(
@@ -868,6 +910,10 @@ module szp_lookup_tb
       hash_update.coid_delete_handle = 16'(s.end_handle);
       hash_update.coid_delete_generation = order_generation[s.end_handle];
     end
+
+    // Keep the cycles of recent deletes for the capacity rule
+    if (hash_update.coid_delete_valid) delete_cycles.push_back(cycle);
+    while (delete_cycles.size() > 0 && delete_cycles[0] < cycle - 512) void'(delete_cycles.pop_front());
 
     // Free the report's pair now and then
     hash_update.ai_free_valid = 1'b0;
@@ -1157,6 +1203,7 @@ module szp_lookup_tb
     handle_fifo.delete();
     late_deletes.delete();
     late_keys.delete();
+    delete_cycles.delete();
     plan_queue.delete();
     fresh_handle  = 0;
     command_busy  = 0;
@@ -1738,11 +1785,14 @@ module szp_lookup_tb
   endtask
 
   // Client order IDs that all land on way 0, position 0. Eight keys fill one bucket pair, so
-  // every later key that shares its way-1 bucket goes to way 0. Sixteen way-0 buckets then get
+  // every later key that shares its way-1 bucket goes to way 0. Thirty-two way-0 buckets then get
   // four keys each, the first at position 0 because the start position is a multiple of four,
   // and the first is deleted again. From then on every insert and every delete meets one RAM.
-  localparam int unsigned COLLIDE_BUCKETS = 16;
+  localparam int unsigned COLLIDE_BUCKETS = 32;
   localparam int unsigned COLLIDE_KEYS = 8;
+  localparam int unsigned COLLIDE_AGE = 12;
+  localparam int unsigned COLLIDE_FIRST_ROW = 11;
+  localparam int unsigned COLLIDE_ROW_STEP = 7;
 
   bit [63:0] collide_coids[COLLIDE_BUCKETS+1][COLLIDE_KEYS];
   int unsigned collide_rows[COLLIDE_BUCKETS+1];
@@ -1752,7 +1802,7 @@ module szp_lookup_tb
   task automatic find_collide_keys();
     collide_way1_row = 5 % HANDLE_ROWS;
     for (int unsigned bucket = 0; bucket <= COLLIDE_BUCKETS; bucket++) begin
-      collide_rows[bucket] = (11 + 7 * bucket) % HANDLE_ROWS;
+      collide_rows[bucket] = (COLLIDE_FIRST_ROW + COLLIDE_ROW_STEP * bucket) % HANDLE_ROWS;
     end
     for (int unsigned session = 0; session < SESSIONS; session++) begin
       int unsigned found[COLLIDE_BUCKETS+1];
@@ -1767,22 +1817,28 @@ module szp_lookup_tb
       while (missing > 0) begin
         bit [95:0] key;
         int unsigned row0;
+        int unsigned bucket;
         key  = {30'd0, coid_key(2'(session), coid)};
         row0 = spec_row(key, 0, HANDLE_ROWS);
-        for (int unsigned bucket = 0; bucket <= COLLIDE_BUCKETS; bucket++) begin
-          if ((bucket % SESSIONS == session || (bucket == COLLIDE_BUCKETS && session == 0))
-              && row0 == collide_rows[bucket] && found[bucket] < COLLIDE_KEYS
-              && spec_row(key, 1, HANDLE_ROWS) == collide_way1_row) begin
-            collide_coids[bucket][found[bucket]] = coid;
-            found[bucket]++;
-            if (found[bucket] == COLLIDE_KEYS) missing--;
-          end
+        bucket = (row0 - COLLIDE_FIRST_ROW) / COLLIDE_ROW_STEP;
+        if (row0 >= COLLIDE_FIRST_ROW && (row0 - COLLIDE_FIRST_ROW) % COLLIDE_ROW_STEP == 0
+            && bucket <= COLLIDE_BUCKETS
+            && (bucket % SESSIONS == session || (bucket == COLLIDE_BUCKETS && session == 0))
+            && found[bucket] < COLLIDE_KEYS && spec_row(key, 1, HANDLE_ROWS) == collide_way1_row)
+        begin
+          collide_coids[bucket][found[bucket]] = coid;
+          found[bucket]++;
+          if (found[bucket] == COLLIDE_KEYS) missing--;
         end
         coid++;
       end
     end
   endtask
 
+  // Every slot inserts into one bucket's position 0 and deletes the key inserted twelve slots
+  // before, in bursts at the full rate of four sessions. A deleted key's bucket takes its next
+  // key twenty slots later, so the parked removals outlive a burst's growth and fill the budget.
+  // New keys then go to the stash, and once it is full they are refused.
   task automatic run_collide();
     coid_key_t occupant[COLLIDE_BUCKETS];
     bit occupied[COLLIDE_BUCKETS];
@@ -1793,9 +1849,11 @@ module szp_lookup_tb
     int unsigned parks_before;
     random_traffic = 0;
     if (!$value$plusargs("slots=%d", slots)) slots = 4000;
-    if (!$value$plusargs("burst=%d", burst)) burst = 8;
-    if (!$value$plusargs("pause=%d", pause)) pause = 30;
-    if (HANDLE_ROWS < 2 * COLLIDE_BUCKETS + 12) error("collide: the table has too few rows");
+    if (!$value$plusargs("burst=%d", burst)) burst = 24;
+    if (!$value$plusargs("pause=%d", pause)) pause = 60;
+    if (HANDLE_ROWS < COLLIDE_FIRST_ROW + COLLIDE_ROW_STEP * COLLIDE_BUCKETS + 1) begin
+      error("collide: the table has too few rows");
+    end
     find_collide_keys();
     $display("collide: keys found by cycle %0d, way-1 row %0d", cycle, collide_way1_row);
 
@@ -1824,8 +1882,6 @@ module szp_lookup_tb
     $display("collide: %0d keys placed by cycle %0d, %0d parked removals so far", coid_model.size(),
              cycle, cover_parks);
 
-    // Every slot inserts into one bucket's position 0 and deletes the key inserted twelve slots
-    // before, which is decided by then, in bursts at the full rate of four sessions
     parks_before = cover_parks;
     collide_slots = 0;
     for (int unsigned slot_index = 0; slot_index < slots; slot_index++) begin
@@ -1833,7 +1889,7 @@ module szp_lookup_tb
       int unsigned ahead;
       plan_t plan;
       bucket = slot_index % COLLIDE_BUCKETS;
-      ahead = (slot_index + COLLIDE_BUCKETS / 4) % COLLIDE_BUCKETS;
+      ahead = (slot_index + COLLIDE_BUCKETS - COLLIDE_AGE) % COLLIDE_BUCKETS;
       plan = empty_plan(2'(bucket % SESSIONS));
       plan.ord_valid = 1;
       plan.ord_type = TYPE_NEW;
@@ -1851,17 +1907,18 @@ module szp_lookup_tb
         plan.delete_handle = ending.handle;
         plan.delete_generation = ending.generation;
         plan.delete_key = occupant[ahead];
-        occupied[ahead] = 0;
         collide_slots++;
       end
+      occupied[ahead] = 0;
       occupant[bucket] = coid_key(2'(bucket % SESSIONS), plan.coid);
       occupied[bucket] = 1;
       plan_queue.push_back(plan);
       while (plan_queue.size() > 0) step();
       if (slot_index % burst == burst - 1) repeat (pause) step();
       if (slot_index % 1000 == 999) begin
-        $display("collide: %0d slots by cycle %0d, %0d parked removals, queue peak %0d",
-                 slot_index + 1, cycle, cover_parks - parks_before, parked_peak);
+        $display("collide: %0d slots by cycle %0d, %0d parked removals, queue peak %0d, %0d refused",
+                 slot_index + 1, cycle, cover_parks - parks_before, parked_peak,
+                 seen_capacity_coid);
       end
     end
     run_plans();
@@ -1877,9 +1934,14 @@ module szp_lookup_tb
              collide_slots, cover_parks - parks_before, parked_peak);
     $display("collide: removal budget peak %0d, %0d plans held off a RAM, stash peak %0d",
              load_peak, cover_budget_denials, stash_peak[1]);
+    $display("collide: %0d client order ID capacity verdicts, %0d allowed by the capacity rule",
+             seen_capacity_coid, allowed_capacity_coid);
     if (collide_slots < slots / 2) error("collide: too few slots met a delete");
     if (parked_peak < 5) error("collide: the removal queue did not fill past four");
-    if (seen_capacity_coid != 0) error("collide: client order ID capacity verdicts seen");
+    if (load_peak < 8) error("collide: the removal budget was never reached");
+    if (cover_budget_denials == 0) error("collide: no new key was held off the slot RAMs");
+    if (stash_peak[1] < 4) error("collide: the stash never filled");
+    if (seen_capacity_coid == 0) error("collide: no order was refused for capacity");
   endtask
 
   task automatic run_delete();
