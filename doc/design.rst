@@ -476,16 +476,24 @@ order's session, COID, handle and generation. The engine keeps two tables
 indexed by handle: the location table holds the position of the latest
 generation inserted under the handle, and the removed table holds the
 generation that the handle last removed. The delete reads both at L+1. At L+2
-it removes the named position when the location entry holds its generation,
+it matches the named position when the location entry holds its generation,
 the removed table does not, and its key hashes to the named bucket, or when
 the stash holds its key and value. The removed table then records the
 generation. This is the normal path, with one read and one write.
 
+The match registers the position, carried through the chain move of L+2, and
+the removal is written at L+3. The location table's read data therefore ends
+at a register instead of reaching the slot RAM writes and the capacity verdict
+in the same cycle. A lookup of L+3 still reads the entry and treats it as
+absent. A new order whose insert overwrote the entry in place at L+2 keeps it,
+because the removal is dropped when it names the position of the previous
+cycle's insert.
+
 A delete that misses on that path is retried by key. This happens when its
 handle was inserted again before the delete arrived, when it is sent twice, or
 when its order's insert has not landed yet. The retry waits in a queue of four
-entries for a cycle without an order lookup or a delete, reads the key's two
-buckets through the lookup port, and removes the entry only if it still holds
+entries for a cycle without an order lookup or a location read, reads the key's
+two buckets through the lookup port, and removes the entry only if it still holds
 the delete's handle and generation. An entry that a new order with the same
 COID overwrites in place while the retry reads is left alone. A lookup that
 finds an entry covered by a waiting retry reports it absent, so a delete takes
@@ -552,11 +560,13 @@ eight and a removal that finds the queue full.
    * - ``lookup_collide_small``
      - small, unit
      - keys found from the row hashes so that every insert and every delete
-       meets way 0, position 0, 4,000 slots in bursts of eight at the full
-       rate of four sessions
-     - 3,988 removals parked, at most four at once, budget at most six, no
-       ``CAPACITY_COID`` verdict (a known issue, because the test expects more
-       than four)
+       meets way 0, position 0, 32 buckets, each delete twelve slots after
+       its key's insert, 4,000 slots in bursts of 24 at the full rate of four
+       sessions
+     - 1,999 removals parked, up to seven at once, budget at eight, 826 new
+       keys held off the RAMs, stash full, 166 new orders with a
+       ``CAPACITY_COID`` verdict, each allowed by the rule of the interface
+       specification
 
 Cancels, gate cancels with their zero COID included, look up their COID and
 pair but change no table.
@@ -805,6 +815,9 @@ of the record at L+1, and registers it, so the free stage no longer starts a
 path into the verdict. It also forms the room left for the order lane from the
 execution lane's lowest free position without encoding it, and compares the
 free count for both outcomes of the execution lane's plan before selecting.
+The plans leave out the removal of their own cycle, so a freed position
+becomes free for them one cycle later, and the removal target no longer
+reaches the execution lane's full flag or the verdict.
 
 The units were synthesized one at a time with the small build's parameters
 (``make synth-unit-small UNIT=<module>``) and timed at the slow corner before

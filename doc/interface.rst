@@ -1145,7 +1145,7 @@ A new order is refused with ``CAPACITY_COID`` only in one of these cases:
 
 * At least eight other COIDs in the table share a row with its key. The table
   holds the COID of every live order from the ledger stage of its new order,
-  and the COID of an order that became terminal until two cycles after that
+  and the COID of an order that became terminal until three cycles after that
   ledger stage.
 * Removals are waiting. Every position of a bucket (way 0 or 1, position 0 to
   3) is one RAM across all rows, which takes one write per cycle. When the COID
@@ -1164,7 +1164,7 @@ pair. A fill that needs a new entry finds the table full only when every one
 of the ``NUM_HANDLES`` entries is in use, which only fills can bring about
 because orders leave the last 64 to them, or when at least eight other entries
 in use share a row with its pair. An entry counts as in use from the ledger
-stage that allocates it until two cycles after the ledger stage that frees it,
+stage that allocates it until three cycles after the ledger stage that frees it,
 and the execution report of the same slot comes first. A fill that finds the
 table full changes no account-instrument entry and carries anomaly bit 6 (see
 `Audit record`_).
