@@ -878,8 +878,18 @@ slot's valid bits through the row hash to the read-bank select of the slot
 RAMs, and -255.6 ps after buffering (32 failing endpoints). After buffering,
 the failing paths start at the read data of the COID location table, pass the
 delete's match and the removal, and end at ``lookup.ord_reason`` or, at -14.7
-ps, at the staged write address of a slot RAM. The unit has not been timed
-with the removal budget.
+ps, at the staged write address of a slot RAM.
+
+With the removal budget the unit has -588.1 ps after buffering (207 failing
+endpoints, -4,964.0 ps as mapped), and every failing path still starts at the
+read data of the COID location table. After the location removal was
+registered, and before the two changes that followed it, the unit has -271.5
+ps after buffering (199 failing endpoints, -5,263.1 ps as mapped). The failing
+paths then start at the insert key register and pass the key compare of a
+keyed retry's removal on their way to the staged write address of a slot RAM,
+the parked removals and ``lookup.ord_reason``. That compare is now made a cycle
+early, and the positions plans leave out their own cycle's removal, but
+neither change has been timed yet.
 
 Audit and counters
 ------------------
