@@ -88,13 +88,19 @@ pnr:
 	$(PYTHON) scripts/pnr_check.py --work $(abspath $(BUILD))/pnr/$(UNIT) --unit $(UNIT)
 endif
 
-# Simulate a unit's synthesized netlist from X through reset with Icarus Verilog
+# Simulate a unit's synthesized netlist from X through reset with Icarus
+# Verilog, then beside its elaborated RTL on the same random inputs
+GATE_CYCLES ?= 4000
+GATE_SEED   ?= 1
+PNR_RESULTS  = $(abspath $(BUILD))/pnr/$(UNIT)/results/asap7/$(UNIT)/base
+
 gate-sim:
 	$(if $(UNIT),,$(error UNIT is not set, for example UNIT=szp_framer))
 	$(if $(FLOW_HOME),,$(error FLOW_HOME is not set))
 	$(PNR_FLOW) synth
 	$(PYTHON) dv/gate/gate_sim.py --top $(UNIT) --out $(abspath $(BUILD))/gate/$(UNIT) \
-	  --netlist $(abspath $(BUILD))/pnr/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v
+	  --netlist $(PNR_RESULTS)/1_2_yosys.v --rtlil $(PNR_RESULTS)/1_1_yosys_canonicalize.rtlil \
+	  --cycles $(GATE_CYCLES) --seed $(GATE_SEED)
 
 model:
 	scripts/run_model.sh $(BUILD)/model

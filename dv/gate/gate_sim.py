@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Simulate a unit netlist from X through reset with Icarus Verilog"""
+"""Simulate a unit netlist beside its RTL with Icarus Verilog"""
 
 import argparse
 import os
@@ -40,43 +40,58 @@ def read_ports(netlist, top):
     return ports
 
 
-def signal(name):
-    return "p_" + re.sub(r"\W", "_", name.lstrip("\\"))
+def signal(name, prefix="p_"):
+    return prefix + re.sub(r"\W", "_", name.lstrip("\\"))
 
 
-def write_ports(ports, top, path):
-    """Write the declarations, the instance and the drive and check tasks."""
+def random_value(width):
+    words = [f"$random(seed)" for _ in range((width + 31) // 32)]
+    return "{" + ", ".join(words) + "}"
+
+
+def write_ports(ports, top, reference, path):
+    """Write the declarations, both instances and the drive and check tasks."""
     lines = []
     controls = []
     inputs = []
+    outputs = []
     for direction, width, name in ports:
-        kind = "reg" if direction == "input" else "wire"
         bare = name.lstrip("\\")
         if bare in ("clk", "rst"):
             continue
-        lines.append(f"  {kind} [{width - 1}:0] {signal(name)};")
         if direction == "input":
+            lines.append(f"  reg [{width - 1}:0] {signal(name)};")
             inputs.append((width, name))
-        elif CONTROL.search(bare.split(".")[-1]):
+            continue
+        for prefix in ("p_", "r_"):
+            lines.append(f"  wire [{width - 1}:0] {signal(name, prefix)};")
+        lines.append(f"  reg [{width - 1}:0] {signal(name, 'q_')};")
+        outputs.append((width, name))
+        if CONTROL.search(bare.split(".")[-1]):
             controls.append(name)
 
-    # Instantiate the netlist
-    lines.append(f"  {top} dut (")
-    connections = []
-    for _, _, name in ports:
-        bare = name.lstrip("\\")
-        target = bare if bare in ("clk", "rst") else signal(name)
-        port = f"{name} " if name.startswith("\\") else name
-        connections.append(f"    .{port}({target})")
-    lines.append(",\n".join(connections))
-    lines.append("  );")
+    # Instantiate the netlist and the RTL
+    for module, instance, prefix in ((top, "dut", "p_"), (reference, "rtl", "r_")):
+        lines.append(f"  {module} {instance} (")
+        connections = []
+        for direction, _, name in ports:
+            bare = name.lstrip("\\")
+            if bare in ("clk", "rst"):
+                target = bare
+            else:
+                target = signal(name, "p_" if direction == "input" else prefix)
+            port = f"{name} " if name.startswith("\\") else name
+            connections.append(f"    .{port}({target})")
+        lines.append(",\n".join(connections))
+        lines.append("  );")
 
     # Drive the inputs
-    for task, value in (("drive_unknown", "x"), ("drive_idle", "0")):
+    for task, kind in (("drive_unknown", "x"), ("drive_idle", "0"), ("drive_random", "random")):
         lines.append(f"  task {task};")
         lines.append("    begin")
         for width, name in inputs:
-            lines.append(f"      {signal(name)} = {{{width}{{1'b{value}}}}};")
+            value = random_value(width) if kind == "random" else f"{{{width}{{1'b{kind}}}}}"
+            lines.append(f"      {signal(name)} = {value};")
         lines.append("    end")
         lines.append("  endtask")
 
@@ -92,15 +107,71 @@ def write_ports(ports, top, path):
         lines.append("      end")
     lines.append("    end")
     lines.append("  endtask")
+
+    # Compare every output bit that the RTL knows
+    lines.append(f"  localparam integer OUTPUT_BITS = {sum(width for width, _ in outputs)};")
+    lines.append("  task compare_outputs(input integer at);")
+    lines.append("    integer index;")
+    lines.append("    reg differs;")
+    lines.append("    begin")
+    for width, name in outputs:
+        bare = name.lstrip("\\")
+        netlist, rtl, last = signal(name), signal(name, "r_"), signal(name, "q_")
+        lines.append(f"      differs = 1'b0;")
+        lines.append(f"      if (^{rtl} !== 1'bx) begin")
+        lines.append(f"        compared = compared + {width};")
+        lines.append(f"        differs = {netlist} !== {rtl};")
+        lines.append(f"        if (^{last} !== 1'bx && {last} !== {rtl}) changed = changed + 1;")
+        lines.append("      end else begin")
+        lines.append(f"        for (index = 0; index < {width}; index = index + 1) begin")
+        lines.append(f"          if ({rtl}[index] === 1'b0 || {rtl}[index] === 1'b1) begin")
+        lines.append("            compared = compared + 1;")
+        lines.append(f"            if ({netlist}[index] !== {rtl}[index]) differs = 1'b1;")
+        lines.append("          end")
+        lines.append("        end")
+        lines.append("      end")
+        lines.append("      if (differs) begin")
+        lines.append("        mismatches = mismatches + 1;")
+        lines.append("        if (mismatches <= MISMATCH_LIMIT)")
+        lines.append(f"          $display(\"gate: cycle %0d, {bare} netlist %h, RTL %h\", at, {netlist}, {rtl});")
+        lines.append("      end")
+        lines.append(f"      {last} = {rtl};")
+    lines.append("    end")
+    lines.append("  endtask")
     path.write_text("\n".join(lines) + "\n")
     return controls
+
+
+def write_reference(rtlil, top, reference, out):
+    """Write the elaborated RTL of the unit as one flat module, before any mapping."""
+    script = out / "reference.ys"
+    target = out / f"{reference}.v"
+    script.write_text("\n".join([
+        f"read_rtlil {rtlil}",
+        f"hierarchy -top {top}",
+        "setattr -mod -unset keep_hierarchy",
+        "proc",
+        "flatten",
+        "opt_clean",
+        f"rename {top} {reference}",
+        f"write_verilog -noattr {target}",
+    ]) + "\n")
+    result = subprocess.run(["yosys", "-q", "-s", str(script)], stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    (out / "reference.log").write_text(result.stdout)
+    if result.returncode or not target.exists():
+        return None
+    return target
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, help="synthesized netlist of the unit")
     parser.add_argument("--top", required=True, help="module of the unit")
+    parser.add_argument("--rtlil", required=True, help="elaborated RTL of the unit from the flow")
     parser.add_argument("--out", required=True, help="folder for the generated files and logs")
+    parser.add_argument("--cycles", type=int, default=4000, help="random cycles to compare")
+    parser.add_argument("--seed", type=int, default=1, help="seed of the random inputs")
     args = parser.parse_args()
 
     # Find the cell and macro models
@@ -110,8 +181,10 @@ def main():
     cells = Path(flow) / "platforms" / "asap7" / "verilog" / "stdcell"
     models = sorted(cells.glob("*RVT*.v")) + [cells / "empty.v"]
     netlist = Path(args.netlist)
-    if not netlist.exists():
-        return fail(f"no netlist {netlist}")
+    rtlil = Path(args.rtlil)
+    for path in (netlist, rtlil):
+        if not path.exists():
+            return fail(f"no {path}")
     if not all(path.exists() for path in models) or len(models) < 2:
         return fail(f"no RVT cell models in {cells}")
     text = netlist.read_text()
@@ -130,7 +203,22 @@ def main():
     names = [name.lstrip("\\") for _, _, name in ports]
     if "clk" not in names or "rst" not in names:
         return fail(f"{args.top} has no clk or rst port in {netlist}")
-    controls = write_ports(ports, args.top, out / "szp_gate_ports.vh")
+    if not any(direction == "output" for direction, _, _ in ports):
+        return fail(f"{args.top} has no output in {netlist}")
+
+    # Write the RTL beside the netlist under a name of its own
+    reference_name = f"{args.top}_rtl"
+    print("gate: writing the elaborated RTL with Yosys", flush=True)
+    reference = write_reference(rtlil.resolve(), args.top, reference_name, out)
+    if reference is None:
+        return fail(f"Yosys could not write the RTL, see {out / 'reference.log'}")
+    if sorted(read_ports(reference, reference_name)) != sorted(ports):
+        return fail(f"the ports of {reference} differ from those of {netlist}")
+    clashes = set(re.findall(r"^module\s+(\S+?)\s*\(", reference.read_text(), re.M)) & \
+        set(re.findall(r"^module\s+(\S+?)\s*\(", text, re.M))
+    if clashes:
+        return fail(f"modules in both the netlist and the RTL: {' '.join(sorted(clashes))}")
+    controls = write_ports(ports, args.top, reference_name, out / "szp_gate_ports.vh")
     if not controls:
         return fail(f"{args.top} has no control output")
     print(f"gate: {args.top}, {len(ports)} ports, control outputs checked: "
@@ -138,8 +226,8 @@ def main():
 
     # Compile and run
     binary = out / "tb.vvp"
-    command = ["iverilog", "-g2012", "-o", str(binary), "-I", str(out), "-s", "szp_gate_reset_tb",
-               str(HERE / "szp_gate_reset_tb.v"), str(netlist)] + \
+    command = ["iverilog", "-g2012", "-o", str(binary), "-I", str(out), "-s", "szp_gate_tb",
+               str(HERE / "szp_gate_tb.v"), str(netlist), str(reference)] + \
         [str(path) for path in models + macro_files]
     print("gate: compiling with Icarus Verilog", flush=True)
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
@@ -148,11 +236,14 @@ def main():
         print(result.stdout[-3000:])
         return fail(f"iverilog stopped, see {out / 'compile.log'}")
     print("gate: running", flush=True)
-    result = subprocess.run(["vvp", "-n", str(binary)], stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, timeout=1800)
+    try:
+        result = subprocess.run(["vvp", "-n", str(binary), f"+cycles={args.cycles}", f"+seed={args.seed}"],
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=3600)
+    except subprocess.TimeoutExpired:
+        return fail("the simulation ran past an hour")
     (out / "sim.log").write_text(result.stdout)
     report = [line for line in result.stdout.splitlines() if line.startswith("gate: ")]
-    for line in report[:40]:
+    for line in report[:60]:
         print(line)
     if result.returncode or not any(line.startswith("gate: PASS") for line in report) or \
             any("FAIL" in line for line in report):

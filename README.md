@@ -73,7 +73,7 @@ ccache, Python 3.
 | `make model` | The two Murphi models in `model/` with Debian's `rumur`, outside CI |
 | `make coverage` | Every test of `dv/tests.list` built with Verilator's line, branch and user coverage in a build folder of its own, then `scripts/coverage.py`: RTL line and branch figures per build and per unit, failing below 90 % in a build, on a cover point of `rtl/sva/szp_cover_*.sv` that no test hits, or on a missing figure. Exclusions and their reasons are in `dv/coverage_exclusions.txt` |
 | `make pnr UNIT=<module>` | The stock OpenROAD flow on one unit at the WC and BC corners with `syn/config.mk` and `syn/szp_pnr.sdc`, then `scripts/pnr_check.py`, which fails on an unrouted net, a router DRC violation, negative setup or hold slack, or a missing figure. Without `UNIT` it runs the units of `PNR_UNITS` in turn. Outside CI |
-| `make gate-sim UNIT=<module>` | Icarus Verilog on the unit's synthesized netlist with the ASAP7 cell models, from unknown values through reset, checking that every valid, ready and flag output is known for 32 cycles after reset. Outside CI |
+| `make gate-sim UNIT=<module>` | Icarus Verilog on the unit's synthesized netlist with the ASAP7 cell models, from unknown values through reset, checking that every valid, ready and flag output is known for 32 cycles after reset. The netlist then runs beside the unit's RTL as elaborated by Yosys before mapping, on the same random inputs for `GATE_CYCLES` cycles (4,000 by default) with a reset halfway, and every output bit that the RTL knows must match in every cycle. Outside CI |
 
 The layout flow runs unit by unit, because the whole block maps to about
 975,000 cells in the small build. `PNR_UNITS` holds `szp_framer`,
