@@ -33,8 +33,10 @@ export SDC_FILE            = $(SZP_ROOT)/syn/szp_pnr.sdc
 
 # Elaborate with slang
 # A unit's interface ports become flat ports named after the modport signals.
+# Only arrays marked as RAM become memories, as in make synth, because the flow
+# stops on any other array past 4,096 bits (the rate unit's account state).
 export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
+export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports --no-implicit-memories
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
 
