@@ -54,6 +54,10 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Raise the hold repair budget after clock tree synthesis and global route
+export PRE_CTS_TCL          = $(SZP_ROOT)/syn/szp_pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SZP_ROOT)/syn/szp_pnr_hold.tcl
+
 # Size the floorplan
 export CORE_UTILIZATION    ?= 40
 export CORE_ASPECT_RATIO   = 1
