@@ -72,7 +72,7 @@ synth-unit-%:
 # Place and route one unit with the stock OpenROAD flow on ASAP7 and check its
 # reports, for example make pnr UNIT=szp_framer. Without UNIT every unit of
 # PNR_UNITS is run in turn. Needs FLOW_HOME.
-PNR_UNITS ?= szp_framer szp_decision szp_issue szp_egress szp_kill_sweep
+PNR_UNITS ?= szp_framer szp_decision szp_issue szp_egress szp_kill_sweep szp_rate
 PNR_CORES ?= 2
 PNR_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
   WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) NUM_CORES=$(PNR_CORES)

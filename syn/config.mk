@@ -3,12 +3,14 @@
 # Pick the unit and its sizes
 # Each unit is run on its own, because the whole block (about 975,000 cells as
 # mapped in the small build) is far beyond what the flow routes on this
-# machine. A unit runs with the small build's parameters where it stays below
-# about 40,000 cells. The framer, egress and decision have no table and run as
-# they are instantiated. The kill sweep with the small build's 256 accounts and
-# 8,192 handles maps to about 56,000 cells, so it runs with 16 accounts and
-# 1,024 handles, which keeps its 16 banks of 32 handles and shortens the walk
-# to two rows.
+# machine. A unit runs with the small build's parameters where it maps to fewer
+# than about 20,000 cells, to stay within two cores and 7 GB of the shared
+# machine. The framer and decision have no table and run as they are
+# instantiated. The rate unit runs with the small build's one session and 256
+# accounts (about 19,000 cells). The kill sweep with the small build's 256
+# accounts and 8,192 handles maps to about 56,000 cells, so it runs with 16
+# accounts and 1,024 handles, which keeps its 16 banks of 32 handles and
+# shortens the walk to two rows.
 UNIT ?= szp_framer
 
 SZP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
@@ -18,6 +20,7 @@ UNIT_PARAMS_szp_egress     =
 UNIT_PARAMS_szp_decision   =
 UNIT_PARAMS_szp_issue      = NUM_SESSIONS 1
 UNIT_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 16 NUM_HANDLES 1024
+UNIT_PARAMS_szp_rate       = NUM_SESSIONS 1 NUM_ACCOUNTS 256
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(UNIT)
