@@ -146,7 +146,7 @@ Figures from the runs made for this release on a shared 8-core machine, except w
 | Clock per unit, small build, slow corner, before placement, every port given 25% of the period, after buffering | 2,560 ps, no negative slack | `szp_rate` +565.6 ps and `szp_decision` +1,171.8 ps after this release's rate change; `szp_exec` -70.2 ps with 4 failing endpoints after this release's change (was +16 ps); `szp_order_table` -381.9 ps with 405 failing endpoints before this release's change, not timed after it; `szp_lookup` -255.6 ps with 32 failing endpoints before the removal budget, not timed after it | `make synth-unit-small UNIT=<module>` |
 | Mutants, one-line RTL faults across the units | every row killed or waived | 38 of 40 killed (21 rows in control logic, 19 in data), 2 survived and waived as equivalent with reasons in `dv/mutants_waived.tsv`, both proven equivalent by `make formal`; eleven rows whose lines moved were relocated to the same text | `make mutants` |
 | `.ci/run` on a fresh clone | under 120 minutes | not run whole on this tree: the rehearsal on a fresh clone ran lint, elaboration, the proofs and every test in 44 minutes with `JOBS=8` on the shared 8-core machine (197 minutes of CPU time) and stopped on five tests since fixed and rerun, and `make mutants` then took about 20 minutes with `JOBS=6` beside other runs | `bash .ci/run` |
-| Layout of single units | every net routed, no DRC violation, no negative slack at WC and BC | `szp_framer` passed with the previous SDC, which measured the port delays from the ideal clock edge: 2,888 cells, 388.6 um^2, no macro, 2,740 nets routed with none unrouted and no router DRC violation, worst setup and hold slack +1,017.7 ps and +8.0 ps at WC and +1,152.0 ps and +34.4 ps at BC, 69.1 minutes on one core beside other runs. It was not run again with the current SDC. `szp_decision` with the previous SDC stopped in clock tree synthesis, where hold repair reached the flow's buffer limit at -96.7 ps after 1,529 buffers, most of them on input paths. With the current SDC and hold budget it passed clock tree synthesis with 1,610 hold buffers and global route with 9,354 cells, 2,198.8 um^2 and 9 macros, worst setup slack +1,207.6 ps and worst hold slack -0.4 ps (BC, a staged write into the carry RAM, whose hold time is 50 ps), and its detailed route had not finished at the end of the runs made for this release. `szp_issue`, `szp_egress`, `szp_kill_sweep` and `szp_rate` were not run | `make pnr UNIT=<module>` |
+| Layout of single units | every net routed, no DRC violation, no negative slack at WC and BC | `szp_framer` passed with the previous SDC, which measured the port delays from the ideal clock edge: 2,888 cells, 388.6 um^2, no macro, 2,740 nets routed with none unrouted and no router DRC violation, worst setup and hold slack +1,017.7 ps and +8.0 ps at WC and +1,152.0 ps and +34.4 ps at BC, 69.1 minutes on one core beside other runs. It was not run again with the current SDC. `szp_decision` with the previous SDC stopped in clock tree synthesis, where hold repair reached the flow's buffer limit at -96.7 ps after 1,529 buffers, most of them on input paths. With the current SDC and hold budget it passed clock tree synthesis with 1,610 hold buffers and global route with 9,354 cells, 2,198.8 um^2 and 9 macros, worst setup slack +1,207.6 ps and worst hold slack -0.4 ps (BC, a staged write into the carry RAM, whose hold time is 50 ps), and its detailed route was stopped unfinished after 38 minutes on the loaded machine, 60% through its first pass with 814 violations still open. `szp_issue`, `szp_egress`, `szp_kill_sweep` and `szp_rate` were not run | `make pnr UNIT=<module>` |
 | Gate-level netlist per unit, from unknown values through reset, then beside its RTL on random inputs | every valid, ready and flag output known after reset, and every output bit that the RTL knows equal in every cycle | `szp_framer`, `szp_decision`, `szp_issue` and `szp_egress` pass over 4,000 random cycles with a reset halfway (seed 1), with 98.8% to 100% of the output bits known in the RTL and compared, and `szp_rate` at one session and 256 accounts passes with every output bit compared (`dv/gate/gate_sim.py` run on the flow's synthesis with the parameters of `syn/config.mk`). The netlist of `szp_egress` was synthesized before the flow kept unmarked arrays as flops, and `szp_kill_sweep` was not run. A copy of the decision netlist with three AND2 cells turned into OR2 cells failed with 239 mismatches in 400 cycles | `make gate-sim UNIT=<module>` |
 
 ## Known issues
@@ -170,6 +170,6 @@ The list holds every missed target, failing test and weakness found.
 15. The exposure forwarding proof is bounded to 15 cycles, so it reaches records at L with one active slot ahead: the four accept combinations of the two slots ahead and the forwarding from three to ten slots ahead are checked in simulation only, by `szp_exposure_proof_chk`, and the gross, the positions ledger and the verdicts are not proven. The epoch reads are bounded to 20 cycles, which does not reach a staging write that lands after its hold. The egress queue proof does not converge (a known-issue proof in `make formal`), and the audit FIFO under the high-water rule and the commit reserve has no finished proof (`abc pdr` did not converge within 900 s).
 16. `make coverage` fails, because three cover points are never hit: an anomaly for a full positions table (`c_anomaly_position_full`), a `CAPACITY_COID` reject (`c_reject_capacity_coid`) and a lookup of an instrument while an eviction chain moves it (`c_lookup_during_eviction`, one of the corner cases of the requirements). It is therefore not part of `.ci/run`. The line and branch figures are above the target in both builds.
 17. `.ci/run` has not been timed on a two-core machine, and no full `.ci/run` passed on this tree before it was handed over: the last rehearsal on a fresh clone ran lint, elaboration, the proofs and every test in 44 minutes on the shared 8-core machine and stopped on five tests since fixed, and the mutants were run on their own afterwards. The sum of its CPU time (197 minutes for lint, elaboration, proofs and tests) puts a two-core run near 100 minutes with the mutants, over the 30-minute aim.
-18. The release's layout check has not passed. No unit has passed `make pnr` with the current SDC: `szp_decision` reached global route with -0.4 ps of hold slack and its detailed route did not finish, `szp_framer` passed only with the previous SDC, and `szp_issue`, `szp_kill_sweep` and `szp_rate` were not run. `szp_egress` maps to 28,680 cells and has no size parameter, so it exceeds the 20,000 cells that one run may take on the shared machine. `szp_audit` (52,135 cells at 256 accounts, 60,470 at 16, where some of its RAMs fall below the macro size) and `szp_static` (46,655 cells at 4,096 instruments) have no reduced size under 20,000 cells, and the lookup, order table, exposure engine, configuration unit and execution lane have no layout size. The whole block has no gate-level test, because it has not been synthesized as one netlist by the flow (the small build maps to about 975,000 cells).
+18. The release's layout check has not passed. No unit has passed `make pnr` with the current SDC: `szp_decision` reached global route with -0.4 ps of hold slack and its detailed route was stopped unfinished, `szp_framer` passed only with the previous SDC, and `szp_issue`, `szp_kill_sweep` and `szp_rate` were not run. `szp_egress` maps to 28,680 cells and has no size parameter, so it exceeds the 20,000 cells that one run may take on the shared machine. `szp_audit` (52,135 cells at 256 accounts, 60,470 at 16, where some of its RAMs fall below the macro size) and `szp_static` (46,655 cells at 4,096 instruments) have no reduced size under 20,000 cells, and the lookup, order table, exposure engine, configuration unit and execution lane have no layout size. The whole block has no gate-level test, because it has not been synthesized as one netlist by the flow (the small build maps to about 975,000 cells).
 19. The execution lane gives the refused-cancel candidate to the top level as flat ports of `szp_exec`, which `szp_gate` connects to the kill unit's `szp_recancel_if`, so that the order unit's own testbench builds without the interface. This departs from the house rule of interfaces between units.
 20. The new hold assertion and the sweep checker were shown to fire on planted faults in copies of the tree (`kill_unit_*` tests with a session's gate cancels in flight left out of its hold, and with a held match kept after a re-read): the messages were "session 1 has gate cancels owed but its s_ord is not held" and "found handle 4362 after handle 4362". The last-block bound assertion and `szp_gate_hold_chk` have not been shown to fire.
