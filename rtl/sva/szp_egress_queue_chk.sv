@@ -47,7 +47,6 @@ module szp_egress_queue_chk
   bit wrong_count;
   bit early;
   bit late;
-  logic [RECORD_W-1:0] head_bits;
 
   // Compare the stream with the reference queue, then move the queue on
   always_ff @(posedge clk) begin
@@ -67,6 +66,7 @@ module szp_egress_queue_chk
       automatic bit stall_now = stalled || (m_tvalid && !m_tready);
       automatic int place;
       automatic entry_t entry;
+      automatic logic [RECORD_W-1:0] head_bits;
 
       // Check the beat, the start and the count against the queue as it stands
       wrong_beat <= 1'b0;
