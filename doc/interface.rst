@@ -1163,9 +1163,8 @@ at L by handle and generation, is dropped there without output when the order
 is no longer live, has a new generation or has a cancel pending, and is
 audited when it is accepted. It does not belong to any kill's sweep, so it is
 not counted among a kill's gate cancels for the bound in `Order and timing`_.
-From the cycle after the report's L until it presents its first beat on
-``m_ord`` or is dropped at L, it is a waiting gate cancel of its session for
-bit 8+\ *s* of ``KILL_STATUS`` and for the hold of ``s_ord``.
+It holds ``s_ord`` of its session as `Waiting bits and the hold of s_ord`_
+states.
 
 Order and timing
 ~~~~~~~~~~~~~~~~
@@ -1203,20 +1202,6 @@ cancel takes that kill's place in the order above and counts among that kill's
 gate cancels for the bound, and the later kill sends none for it. The
 ``KILL_STATUS`` bits do not depend on which kill a gate cancel belongs to.
 
-While a session has gate cancels waiting, its ``s_ord`` takes no new record,
-because a session with back-to-back accepted orders leaves no window on
-``m_ord``. ``s_ord_tready[s]`` is low in every cycle in which bit 8+*s* of
-``KILL_STATUS`` reads 1. The bit is set from the cycle after the sweep finds
-the session's first order of the kill. It clears in the cycle in which the
-session's last waiting gate cancel presents its first beat on ``m_ord``, or in
-the cycle after that gate cancel is dropped at L, but not before the sweep has
-read the session's last block. The records already in
-flight still leave at T+20, so ``m_ord`` is free for gate cancels 20 cycles
-after ``tready`` drops. A session whose orders are not targeted is never held.
-One session's gate cancels therefore take at least ``SESSION_CANCEL_GAP``
-times their number, and 1,000 gate cancels on one session need at least 6,000
-cycles of ``m_ord`` by themselves.
-
 The sweep of a kill reads the last block for session *s* no later than
 
   Tk + 89 + (``NUM_SESSIONS`` + 1) (*B* + 1) + 4 *N* + (2 ``NUM_SESSIONS`` + 3) *n*\ :sub:`s` + max(0, *n*\ :sub:`s` - 12) *G*\ :sub:`s`
@@ -1230,6 +1215,70 @@ session's ``SESSION_CANCEL_GAP``. The last term is the time that the session's
 own gate cancels need to leave once its match buffer and its four gate cancels
 in flight are full. Together with the bound on the *n*-th gate cancel, this
 bounds the cycle in which bit 8+\ *s* clears.
+
+Waiting bits and the hold of s_ord
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A session whose ``m_ord`` carries back-to-back accepted orders leaves no window
+for a gate cancel, so the gate holds the session's ``s_ord`` while it has gate
+cancels waiting. Bit 8+\ *s* of ``KILL_STATUS`` shows this state, and
+``s_ord_tready[s]`` is low in every cycle in which the bit reads 1. The records
+already in flight still leave at T+20, so ``m_ord`` is free for gate cancels 20
+cycles after ``tready`` drops. One session's gate cancels take at least
+``SESSION_CANCEL_GAP`` times their number, and 1,000 gate cancels on one
+session need at least 6,000 cycles of ``m_ord`` by themselves.
+
+The sweep reads the summary one block of 512 handles per cycle. The data of a
+read made in cycle *r* is compared in cycle *r*\ +1, and the matches of session
+*s* in it enter the session's match buffer one per cycle from *r*\ +2 on, in
+ascending handle order, while the buffer has room for them (it holds 8). A
+match is in the buffer from the cycle after it enters until the cycle in which
+its gate cancel takes a slot. The sweep finishes session *s* in the later of
+two cycles: two cycles after it reads the session's last block (the block of
+the highest handles), and the cycle after the session's last match enters the
+buffer.
+
+Bit 8+\ *s* reads 1 in cycle *t* exactly when one or more of these is true:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Reads 1 in cycle *t* when
+   * - Sweep
+     - A sweep that is running has put a match of session *s* into the match
+       buffer before cycle *t*, and it has not finished session *s* by cycle *t*
+   * - Match buffer
+     - The session's match buffer holds a match in cycle *t*
+   * - Gate cancel in flight
+     - A gate cancel of session *s* took a slot before cycle *t*, has not
+       presented its first beat on ``m_ord`` in a cycle up to and including *t*,
+       and was not dropped at an L before cycle *t*
+   * - Refused cancel
+     - A report that owes a gate cancel after a refused cancel to session *s*
+       reached its L before cycle *t*, and that gate cancel has not taken a slot
+       before cycle *t*
+
+It follows that:
+
+* the bit rises in the cycle after the sweep puts the session's first match
+  of a sweep into its buffer, and never before Tk+26 of the kill that started
+  the sweep, or in the cycle after the L of a report that owes a gate cancel
+  after a refused cancel,
+* the bit stays at 1 from the first gate cancel of a sweep on the session to
+  the last, whatever kill each of them belongs to, because a match is first in
+  the buffer and then in flight with no cycle between,
+* the bit clears in the cycle in which the last waiting gate cancel presents
+  its first beat on ``m_ord``, or in the cycle after its L when it is dropped
+  there, but not before the sweep has finished the session,
+* between two sweeps, or between gate cancels after refused cancels, the bit
+  can read 0, and ``s_ord`` then takes records as usual,
+* a session of which no order is found by the sweep and to which no refusal
+  owes a gate cancel is never held.
+
+The bit does not depend on which kill a gate cancel belongs to, and a gate
+cancel dropped at L or sent after a refused cancel counts exactly as the table
+states.
 
 Status and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~
