@@ -19,12 +19,7 @@ module szp_exec
     output logic [ANOMALY_W-1:0] anomaly,
 
     // Refused cancel of a live order, one cycle after L
-    output logic recancel_valid,
-    output logic [SESSION_W-1:0] recancel_session,
-    output logic [ACCOUNT_FIELD_W-1:0] recancel_account,
-    output logic [HANDLE_W-1:0] recancel_handle,
-    output logic [GEN_W-1:0] recancel_generation,
-    output logic [STAMP_W-1:0] recancel_launch
+    szp_recancel_if.order recancel
 );
   localparam int unsigned INDEX_W = (NUM_HANDLES > 1) ? $clog2(NUM_HANDLES) : 1;
 
@@ -293,15 +288,15 @@ module szp_exec
   // Report a refused cancel of a live order one cycle after L
   always_ff @(posedge clk) begin
     if (rst) begin
-      recancel_valid <= 1'b0;
+      recancel.valid <= 1'b0;
     end else begin
-      recancel_valid <= refused_live;
+      recancel.valid <= refused_live;
     end
-    recancel_session <= link.free_session;
-    recancel_account <= ex[EXEC_LAST].account;
-    recancel_handle <= ex[EXEC_LAST].handle;
-    recancel_generation <= link.free_generation;
-    recancel_launch <= launch[EXEC_LAST];
+    recancel.session <= link.free_session;
+    recancel.account <= ex[EXEC_LAST].account;
+    recancel.handle <= ex[EXEC_LAST].handle;
+    recancel.generation <= link.free_generation;
+    recancel.launch <= launch[EXEC_LAST];
   end
 
   // Publish the lane for the order table

@@ -387,12 +387,7 @@ module szp_gate #(
       .link(order_exec),
       .delta(exec_delta),
       .anomaly(anomaly),
-      .recancel_valid(recancel.valid),
-      .recancel_session(recancel.session),
-      .recancel_account(recancel.account),
-      .recancel_handle(recancel.handle),
-      .recancel_generation(recancel.generation),
-      .recancel_launch(recancel.launch)
+      .recancel(recancel)
   );
 
   // Ledgers, check and reserve

@@ -10,6 +10,7 @@ rtl/if/szp_hash_update_if.sv
 rtl/if/szp_readback_if.sv
 rtl/if/szp_exec_delta_if.sv
 rtl/if/szp_order_exec_if.sv
+rtl/if/szp_recancel_if.sv
 rtl/common/szp_ram_1rw.sv
 rtl/common/szp_ram_1r1w.sv
 rtl/common/szp_ram_2r1w.sv

@@ -108,6 +108,7 @@ module tb_order #(
   szp_readback_if readback (.clk(clk));
   szp_exec_delta_if delta (.clk(clk));
   szp_order_exec_if link (.clk(clk));
+  szp_recancel_if recancel (.clk(clk));
 
   szp_order_table #(
       .NUM_HANDLES(NUM_HANDLES)
@@ -128,13 +129,14 @@ module tb_order #(
   szp_exec #(
       .NUM_HANDLES(NUM_HANDLES)
   ) dut_exec (
-      .clk    (clk),
-      .rst    (rst),
-      .slot   (slot),
-      .lookup (lookup),
-      .link   (link),
-      .delta  (delta),
-      .anomaly(anomaly)
+      .clk     (clk),
+      .rst     (rst),
+      .slot    (slot),
+      .lookup  (lookup),
+      .link    (link),
+      .delta   (delta),
+      .anomaly (anomaly),
+      .recancel(recancel)
   );
 
   order_model model;
