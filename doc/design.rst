@@ -938,14 +938,32 @@ record sees exactly the commands that govern it. The verdict is carried to S+9
 and is the same for all four accept combinations.
 
 The ownership summary holds, for each handle, an order-lane half (a live
-toggle, session, account and generation, written when a new order is
-accepted at L) and an execution-lane half (a live toggle, written when the
-order table reports the order terminal at L). An order is live while the two
-toggles differ. Both halves are split into 16 banks of 32 handles per row, so
-one sweep read returns 512 handles. Each lane reads its row at L and writes it
-back at L+1. The read cannot see the write of the cycle before, so that write
-is forwarded when it names the same bank and row. A second read port on every
-bank serves the sweep.
+toggle, session, account, generation and a cancel toggle), an execution-lane
+half (a live toggle) and an answer half (a second cancel toggle). The order
+lane writes its half at L when a new order is accepted, which flips the live
+toggle and clears the cancel toggle, and when a cancel is accepted (a client
+cancel or a gate cancel), which flips the cancel toggle. The execution lane
+flips its live toggle when the order table reports the order terminal at L.
+The answer half is written one cycle after L, because the refused cancel
+arrives then: a refused cancel of a live order flips the bit, and the end of
+an order, delayed by one cycle to meet it, clears it. The two come from the
+execution report of one slot, so they never meet, and ``szp_kill_chk`` checks
+this. An order is live while the two live toggles differ, and it has a cancel
+pending while the two cancel toggles differ. Each half has one writer.
+
+The halves are split into 16 banks of 32 handles per row, so one sweep read
+returns 512 handles. Each writer reads its row and writes it back a cycle
+later. The read cannot see the write of the cycle before, so that write is
+forwarded when it names the same bank and row. A second read port on every
+bank serves the sweep. A refusal of a report that completed just before the
+boundary is written to the answer half at Tk+23, in the cycle of the sweep's
+first read, so that write is also forwarded to the sweep's data. The sweep
+passes over an order with a cancel pending, because its gate cancel would be
+dropped at L. Before this half existed such orders each took a slot and held a
+credit for the ten cycles to L, and after a kill whose gate cancels the venue
+had not yet answered, the next kill of the same session spent hundreds of
+cycles on drops (496 drops in 1,464 cycles in one run of
+``random_kill_live``) while its owed gate cancels waited.
 
 The sweep starts 22 cycles after the kill is seen (Tk+23), when every order
 completed before the boundary has been written. Each session keeps its own
@@ -1029,9 +1047,12 @@ verdict judges every refusing report at S against the kill state of T-7 as it
 does a new order, reading a second copy of the account table, and carries the
 result to L+1. A report that a kill governs is pushed into its session's
 eight-entry queue of refused cancels. The queue's head is offered to the slot
-issue ahead of the match buffer and shares its credits. While a queue holds
-four or more, the session's ``s_exe`` is held, because up to three reports of
-the session can still be on their way to L+1 when ``tready`` drops.
+issue ahead of the match buffer and shares its credits. A venue that refuses
+again and again could keep the queue from emptying, so a counter per session
+counts the refused cancels that take a slot while a sweep match waits, and
+after eight of them the match takes the next slot. While a queue holds four or
+more, the session's ``s_exe`` is held, because up to three reports of the
+session can still be on their way to L+1 when ``tready`` drops.
 
 The slot issue places the head of a session's match buffer in that session's
 slot when no client order uses it, ahead of any readback. Client records have
@@ -1049,8 +1070,9 @@ each other every 6 cycles.
 
 A session is reported as waiting, which sets its ``KILL_STATUS`` bit and holds
 its ``s_ord``, while its match buffer or its queue of refused cancels holds an
-entry, while one of its gate cancels holds a credit, and from its first match
-until its own sweep ends. The
+entry, in the cycle in which a refused cancel is pushed into that queue, while
+one of its gate cancels holds a credit, and from its first match until its own
+sweep ends. The
 last condition is needed when the session waits for reads between two of its
 rows. Its buffer can then run empty, and if the hold lapsed there,
 back-to-back client orders would leave no window on ``m_ord`` for the gate

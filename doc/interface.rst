@@ -1100,7 +1100,10 @@ build's 8,192 in 16 cycles. Each session moves through the blocks of 512
 handles on its own. Its matches in a block enter its match buffer one a cycle,
 so every further match of the session in one block delays that session's sweep
 by a cycle, and a full match buffer delays it for the cycles it stays full.
-The sessions share the summary's read port. Sessions at the same block share
+The summary also tracks whether each order has a cancel pending, and the sweep
+passes over an order that has one when it reads the order's block, because its
+gate cancel would be dropped at L. Such orders cost the sweep no slot and no
+time. The sessions share the summary's read port. Sessions at the same block share
 each read and sessions at different blocks take turns, so one session's matches
 can slow another session's sweep but never stop it.
 
@@ -1117,7 +1120,9 @@ dropped without any output. It follows that:
   a new order, may or may not receive a gate cancel, depending on whether its
   gate cancel reached L first,
 * an order that has a cancel pending (a client cancel or a gate cancel of an
-  earlier kill) when its gate cancel reaches L receives none,
+  earlier kill) when the sweep reads its block, or when its gate cancel reaches
+  L, receives none from the sweep, and if the venue refuses that cancel under
+  the kill, it receives a gate cancel after the refused cancel (see below),
 * two kills whose targets overlap never cancel an order twice,
 * a client cancel of an order after its gate cancel is rejected with
   ``CANCEL_PENDING``.
@@ -1144,9 +1149,9 @@ state. Every other field is zero.
 Gate cancels after a refused cancel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An order that has a cancel pending when its gate cancel reaches L receives
-none, and if the venue then refuses that cancel, the order would stay open
-under the kill. The gate therefore sends one further gate cancel for the order
+An order that has a cancel pending when the sweep reads it or when its gate
+cancel reaches L receives none, and if the venue then refuses that cancel, the
+order would stay open under the kill. The gate therefore sends one further gate cancel for the order
 when all of the following hold for an ``EXEC_CANCEL_REJECTED`` or
 ``EXEC_REPLACE_REJECTED`` report that reaches L:
 
@@ -1166,30 +1171,51 @@ not counted among a kill's gate cancels for the bound in `Order and timing`_.
 It holds ``s_ord`` of its session as `Waiting bits and the hold of s_ord`_
 states.
 
+The venue can refuse a gate cancel itself, and it can refuse the cancels of one
+order again and again. Each refusal that meets the conditions above is answered
+with exactly one gate cancel, and the gate never sends one on its own, so the
+gate cancels after refused cancels of a session never outnumber the refusing
+reports that its ``s_exe`` carried. An exchange with a venue that keeps refusing
+lasts as long as the venue refuses and ends with the first answer that is not
+a refusal (a venue cancel, a fill of the leaves or a venue reject), or with a
+release of the kill. Such an exchange cannot stop a sweep: while a sweep match
+of the session waits in its match buffer, at most eight gate cancels after
+refused cancels take the session's slots in a row, and the next slot goes to
+the sweep match.
+
 Order and timing
 ~~~~~~~~~~~~~~~~
 
 The gate cancels of one session leave in the order of the sweeps that found
 them and, within one sweep, in ascending handle order. A gate cancel after a
 refused cancel leaves ahead of every sweep gate cancel of its session that
-takes a slot two or more cycles after the refusing report's L, and those of
-one session leave in the order of their reports. Gate cancels of different sessions are independent. A gate cancel's first beat comes at least
+takes a slot two or more cycles after the refusing report's L, except where
+eight gate cancels after refused cancels have taken the session's slots in a
+row while a sweep match waited, in which case that match takes the next slot.
+Gate cancels after refused cancels of one session leave in the order of their
+reports. Gate cancels of different sessions are independent. A gate cancel's first beat comes at least
 ``SESSION_CANCEL_GAP`` cycles after the first beat of the previous gate cancel
 of its session. It never interrupts another record on ``m_ord``, and it starts
 only when no decision of the session is due within its six beats. A gate cancel
 therefore never delays a decision, and every client record keeps its latency of
 20 cycles. The exact cycle of each gate cancel is otherwise free. With
 ``m_ord`` ready, the first beat of the *n*-th gate cancel that a kill sends on a
-session (counting from 1) comes no later than Tk + 320 + *n* times the
-session's ``SESSION_CANCEL_GAP``, as long as no other kill is in progress. At
+session (counting from 1) comes no later than Tk + 320 + (*n* + *r*) times the
+session's ``SESSION_CANCEL_GAP``, as long as no other kill is in progress.
+*r* is the number of gate cancels after refused cancels of the session whose
+first beat comes after Tk and before that of the *n*-th gate cancel. It is
+zero when the venue refuses nothing, because each of them answers one refusing
+report. At
 the fastest gap of 6, the gate cancels of one session can leave back to back,
 one record every 6 cycles.
 
 With ``m_ord[s]`` and ``m_aud`` ready, the first beat of a gate cancel after a
-refused cancel comes no later than T + 64 + (*j* + 5) times the session's
+refused cancel comes no later than T + 64 + (*j* + 5 + *k*) times the session's
 ``SESSION_CANCEL_GAP``, where T is the cycle in which the refusing report
-completes and *j* is the number of gate cancels after refused cancels of the
-session that wait ahead of it.
+completes, *j* is the number of gate cancels after refused cancels of the
+session that wait ahead of it and *k* is the number of sweep matches that take
+a slot of the session ahead of it under the rule of eight above, at most
+*j*/8 + 1 rounded down.
 
 A kill is in progress from its Tk until its sweep has ended and each order
 that its sweep found has had its gate cancel start on ``m_ord`` or be dropped
@@ -1279,6 +1305,15 @@ It follows that:
 The bit does not depend on which kill a gate cancel belongs to, and a gate
 cancel dropped at L or sent after a refused cancel counts exactly as the table
 states.
+
+A gate cancel dropped at L shows nothing at the ports, so its L follows from
+this rule. A session has four credits, and a gate cancel holds one from the
+cycle after it takes a slot up to the cycle before its first beat on
+``m_ord``, or up to its L when it is dropped there. The gate cancel at the head of
+a session's offer (the queue of gate cancels after refused cancels first, then
+the match buffer, see `Order and timing`_) takes the first slot of its session
+in which no order record is present, the audit hold is low and a credit is
+free. Its L is 10 cycles after that slot.
 
 Status and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -8,8 +8,10 @@ interface szp_recancel_if (
   import szp_pkg::*;
 
   // Report that refused a cancel or a replace and left its order live with no
-  // cancel pending, one cycle after its ledger stage
+  // cancel pending, one cycle after its ledger stage, and whether it refused a
+  // cancel
   logic valid;
+  logic cancel;
   logic [SESSION_W-1:0] session;
   logic [ACCOUNT_FIELD_W-1:0] account;
   logic [HANDLE_W-1:0] handle;
@@ -18,6 +20,7 @@ interface szp_recancel_if (
 
   modport order(
       output valid,
+      output cancel,
       output session,
       output account,
       output handle,
@@ -26,6 +29,7 @@ interface szp_recancel_if (
   );
   modport kill(
       input valid,
+      input cancel,
       input session,
       input account,
       input handle,

@@ -48,10 +48,11 @@ module szp_kill
   localparam int unsigned ROW_HANDLES = (NUM_HANDLES >= 512) ? 32 : NUM_HANDLES;
   localparam int unsigned ROWS = NUM_HANDLES / (BANKS * ROW_HANDLES);
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned ENTRY_W = 1 + SESSION_W + ACCOUNT_W + GEN_W;
+  localparam int unsigned ENTRY_W = 1 + SESSION_W + ACCOUNT_W + GEN_W + 1;
   localparam int unsigned RESEND_DEPTH = 8;
   localparam int unsigned RESEND_COUNT_W = $clog2(RESEND_DEPTH + 1);
   localparam int unsigned RESEND_HOLD_LEVEL = 4;
+  localparam int unsigned RESEND_RUN = RESEND_DEPTH;
   localparam int unsigned MATCH_W = HANDLE_W + GEN_W + ACCOUNT_W;
 
   typedef struct packed {
@@ -65,6 +66,9 @@ module szp_kill
 
   // Record lanes carried from S to L
   logic [  STAGE_LEDGER:1]                          new_q;
+  logic [  STAGE_LEDGER:1]                          cancel_q;
+  logic                                             cancel_valid;
+  logic                                             refuse_valid;
   logic [  STAGE_LEDGER:1][          ACCOUNT_W-1:0] account_q;
   logic                                             accept_valid;
 
@@ -94,6 +98,7 @@ module szp_kill
   logic [       ROW_W-1:0]                          sweep_row;
   logic [       BANKS-1:0][ROW_HANDLES*ENTRY_W-1:0] sweep_order;
   logic [       BANKS-1:0][        ROW_HANDLES-1:0] sweep_exec;
+  logic [       BANKS-1:0][        ROW_HANDLES-1:0] sweep_answer;
 
   logic [NUM_SESSIONS-1:0]                          match_valid;
   logic [NUM_SESSIONS-1:0][           HANDLE_W-1:0] match_handle;
@@ -111,6 +116,8 @@ module szp_kill
   match_t                                           resend_entry;
   match_t [NUM_SESSIONS-1:0]                        resend_head;
   logic [NUM_SESSIONS-1:0][RESEND_COUNT_W-1:0]      resend_count;
+  logic [NUM_SESSIONS-1:0]                          resend_first;
+  logic [NUM_SESSIONS-1:0][RESEND_COUNT_W-1:0]      resend_run;
 
   assign init_busy = verdict_init_busy || summary_init_busy;
 
@@ -132,15 +139,17 @@ module szp_kill
       .init_busy     (verdict_init_busy)
   );
 
-  // Carry each new order's account to L
+  // Carry each new order's account and each cancel, gate cancels included, to L
   always_ff @(posedge clk) begin
     if (rst) begin
       new_q <= '0;
+      cancel_q <= '0;
     end else begin
       new_q <= {
         new_q[STAGE_LEDGER-1:1],
         slot.ord_valid && !slot.ord.flags[FLAG_GATE_CANCEL] && slot.ord.msg_type == TYPE_NEW
       };
+      cancel_q <= {cancel_q[STAGE_LEDGER-1:1], slot.ord_valid && slot.ord.msg_type == TYPE_CANCEL};
     end
   end
 
@@ -149,6 +158,10 @@ module szp_kill
   end
 
   assign accept_valid = ledger.ord_valid && ledger.ord_accept && new_q[STAGE_LEDGER];
+
+  // Follow each order's cancel pending state for the sweep
+  assign cancel_valid = ledger.ord_valid && ledger.ord_accept && cancel_q[STAGE_LEDGER];
+  assign refuse_valid = recancel.valid && recancel.cancel;
 
   // Track live orders
   szp_order_summary #(
@@ -162,12 +175,17 @@ module szp_kill
       .accept_generation(order_ctx.generation),
       .accept_session   (ledger.session),
       .accept_account   (account_q[STAGE_LEDGER]),
+      .cancel_valid     (cancel_valid),
+      .cancel_handle    (order_ctx.handle),
       .free_valid       (free_valid),
       .free_handle      (free_handle),
+      .refuse_valid     (refuse_valid),
+      .refuse_handle    (recancel.handle),
       .sweep_read       (sweep_read),
       .sweep_row        (sweep_row),
       .sweep_order      (sweep_order),
       .sweep_exec       (sweep_exec),
+      .sweep_answer     (sweep_answer),
       .init_busy        (summary_init_busy)
   );
 
@@ -262,6 +280,7 @@ module szp_kill
       .sweep_row           (sweep_row),
       .sweep_order         (sweep_order),
       .sweep_exec          (sweep_exec),
+      .sweep_answer        (sweep_answer),
       .match_pop           (match_pop),
       .match_found         (found),
       .match_valid         (match_valid),
@@ -308,8 +327,23 @@ module szp_kill
     );
 
     assign resend_valid[s] = !resend_empty;
-    assign resend_pop[s] = gate_cancel.take[s] && resend_valid[s];
-    assign match_pop[s] = gate_cancel.take[s] && !resend_valid[s];
+
+    // Refused cancels go first, but after eight of them in a row while a sweep match waits the
+    // match takes the next slot, so that a venue refusing again and again cannot stop the sweep
+    assign resend_first[s] = resend_valid[s]
+        && !(match_valid[s] && resend_run[s] == RESEND_COUNT_W'(RESEND_RUN));
+    assign resend_pop[s] = gate_cancel.take[s] && resend_first[s];
+    assign match_pop[s] = gate_cancel.take[s] && !resend_first[s];
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        resend_run[s] <= '0;
+      end else if (match_pop[s]) begin
+        resend_run[s] <= '0;
+      end else if (resend_pop[s] && match_valid[s]) begin
+        resend_run[s] <= resend_run[s] + 1'b1;
+      end
+    end
 
     // Hold the session's reports while its queue could not take every report in flight
     assign report_hold[s] = resend_count[s] >= RESEND_COUNT_W'(RESEND_HOLD_LEVEL);
@@ -326,13 +360,15 @@ module szp_kill
     // No gate cancel enters a slot while the audit FIFO is near full
     assign gate_cancel.offer_valid[s] = (resend_valid[s] || match_valid[s])
         && in_flight[s] < CREDIT_W'(CREDITS) && !cancel_hold;
-    assign gate_cancel.offer_handle[s] = resend_valid[s] ? resend_head[s].handle
+    assign gate_cancel.offer_handle[s] = resend_first[s] ? resend_head[s].handle
         : match_handle[s];
-    assign gate_cancel.offer_generation[s] = resend_valid[s] ? resend_head[s].generation
+    assign gate_cancel.offer_generation[s] = resend_first[s] ? resend_head[s].generation
         : match_generation[s];
-    assign gate_cancel.offer_account[s] = ACCOUNT_FIELD_W'(resend_valid[s]
+    assign gate_cancel.offer_account[s] = ACCOUNT_FIELD_W'(resend_first[s]
         ? resend_head[s].account : match_account[s]);
-    assign waiting[s] = resend_valid[s] || match_valid[s] || found[s] || in_flight[s] != '0;
+    // Count a refusal's gate cancel from the cycle after its L, a cycle before it is queued
+    assign waiting[s] = resend_push[s] || resend_valid[s] || match_valid[s] || found[s]
+        || in_flight[s] != '0;
   end
 
   // Hold each session's orders exactly while its status bit reads 1

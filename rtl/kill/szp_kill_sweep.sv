@@ -13,7 +13,7 @@ module szp_kill_sweep
     localparam int unsigned STEP_HANDLES = BANKS * ROW_HANDLES,
     localparam int unsigned ROWS         = NUM_HANDLES / STEP_HANDLES,
     localparam int unsigned ROW_W        = (ROWS > 1) ? $clog2(ROWS) : 1,
-    localparam int unsigned ENTRY_W      = 1 + SESSION_W + ACCOUNT_W + GEN_W
+    localparam int unsigned ENTRY_W      = 1 + SESSION_W + ACCOUNT_W + GEN_W + 1
 ) (
     input  logic                                             clk,
     input  logic                                             rst,
@@ -29,6 +29,7 @@ module szp_kill_sweep
     output logic [       ROW_W-1:0]                          sweep_row,
     input  logic [       BANKS-1:0][ROW_HANDLES*ENTRY_W-1:0] sweep_order,
     input  logic [       BANKS-1:0][        ROW_HANDLES-1:0] sweep_exec,
+    input  logic [       BANKS-1:0][        ROW_HANDLES-1:0] sweep_answer,
     // Match buffers, one per session
     input  logic [NUM_SESSIONS-1:0]                          match_pop,
     output logic [NUM_SESSIONS-1:0]                          match_found,
@@ -52,6 +53,7 @@ module szp_kill_sweep
     logic [SESSION_W-1:0] session;
     logic [ACCOUNT_W-1:0] account;
     logic [GEN_W-1:0] generation;
+    logic requested;
   } entry_t;
 
   typedef struct packed {
@@ -140,7 +142,8 @@ module szp_kill_sweep
       logic   targeted;
 
       assign entry = entry_t'(sweep_order[b][c*ENTRY_W+:ENTRY_W]);
-      assign live = entry.toggle ^ sweep_exec[b][c];
+      // Skip an order with a cancel pending, whose gate cancel L would drop
+      assign live = (entry.toggle ^ sweep_exec[b][c]) && !(entry.requested ^ sweep_answer[b][c]);
       assign targeted = global_q || (account_valid_q && entry.account == account_q);
       assign fresh_detail[b][c].account = entry.account;
       assign fresh_detail[b][c].generation = entry.generation;

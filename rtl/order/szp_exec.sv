@@ -292,6 +292,7 @@ module szp_exec
     end else begin
       recancel.valid <= refused_live;
     end
+    recancel.cancel <= ex[EXEC_LAST].is_cancel_rejected;
     recancel.session <= link.free_session;
     recancel.account <= ex[EXEC_LAST].account;
     recancel.handle <= ex[EXEC_LAST].handle;

@@ -22,9 +22,13 @@ module szp_kill_chk
     input logic [NUM_SESSIONS-1:0]               match_valid,
     input logic [NUM_SESSIONS-1:0]               found,
     input logic [NUM_SESSIONS-1:0]               resend_valid,
+    input logic [NUM_SESSIONS-1:0]               resend_pop,
+    input logic [NUM_SESSIONS-1:0]               match_pop,
     input logic [NUM_SESSIONS-1:0]               resend_push,
     input logic [NUM_SESSIONS-1:0][RESEND_COUNT_W-1:0] resend_count,
     input logic                                  recancel_valid,
+    input logic                                  refuse_valid,
+    input logic                                  free_valid,
     input logic [     STAMP_W-1:0]               recancel_launch,
     input logic [     STAMP_W-1:0]               report_launch,
     input logic                                  account_queue_full,
@@ -36,6 +40,7 @@ module szp_kill_chk
 );
 
   logic [STAGE_LEDGER+1:1][STAMP_W-1:0] launch_line;
+  logic free_before;
 
   // Follow each report's launch stamp from S to one cycle after L
   always_ff @(posedge clk) begin
@@ -46,8 +51,31 @@ module szp_kill_chk
       recancel_valid |-> recancel_launch == launch_line[STAGE_LEDGER+1])
   else $error("szp_kill_chk: refused cancel arrived out of step with its report's slot");
 
+  // Check that a refused cancel and the end of an order, both one cycle after L, never meet in
+  // the summary's answer half
+  always_ff @(posedge clk) begin
+    if (rst) free_before <= 1'b0;
+    else free_before <= free_valid;
+  end
+
+  assert property (@(posedge clk) disable iff (rst) refuse_valid |-> !free_before)
+  else $error("szp_kill_chk: refused cancel and order end meet in one cycle");
+
   // Check the credit loop of every session
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
+    int unsigned passed;
+
+    // Count refused cancels that took a slot ahead of a waiting sweep match
+    always_ff @(posedge clk) begin
+      if (rst || match_pop[s]) passed <= 0;
+      else if (resend_pop[s] && match_valid[s]) passed <= passed + 1;
+    end
+
+    assert property (@(posedge clk) disable iff (rst)
+        resend_pop[s] && match_valid[s] |-> passed < RESEND_DEPTH)
+    else $error("szp_kill_chk: session %0d sent %0d refused cancels in a row ahead of a sweep match",
+                s, passed + 1);
+
     // Check the hold of s_ord against the status bit and every gate cancel still owed
     assert property (@(posedge clk) disable iff (rst) waiting[s] |-> order_hold[s])
     else $error("szp_kill_chk: session %0d reads waiting but its s_ord is not held", s);
@@ -109,9 +137,13 @@ bind szp_kill szp_kill_chk #(
     .match_valid          (match_valid),
     .found                (found),
     .resend_valid         (resend_valid),
+    .resend_pop           (resend_pop),
+    .match_pop            (match_pop),
     .resend_push          (resend_push),
     .resend_count         (resend_count),
     .recancel_valid       (recancel.valid),
+    .refuse_valid         (refuse_valid),
+    .free_valid           (free_valid),
     .recancel_launch      (recancel.launch),
     .report_launch        (slot.exe_launch),
     .account_queue_full   (account_queue_full),

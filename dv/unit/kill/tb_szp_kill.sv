@@ -23,6 +23,7 @@ module tb_szp_kill
   typedef struct {
     bit valid;
     bit accept;
+    bit cancel;
     int session;
     int account;
     int handle;
@@ -46,6 +47,7 @@ module tb_szp_kill
     int generation;
     int completion;
     bit refusal;
+    bit cancel;
   } tap_t;
 
   logic clk;
@@ -175,6 +177,7 @@ module tb_szp_kill
     slot.exe_reason = REASON_NONE;
     slot.exe_launch = '0;
     recancel.valid = 1'b0;
+    recancel.cancel = 1'b0;
     recancel.session = '0;
     recancel.account = '0;
     recancel.handle = '0;
@@ -278,6 +281,7 @@ module tb_szp_kill
     slot.ord_launch = STAMP_W'(cycle - 1 + DECISION_LATENCY);
     item.valid = 1;
     item.accept = 1;
+    item.cancel = 0;
     item.session = session;
     item.account = account_number;
     item.handle = handle;
@@ -297,7 +301,7 @@ module tb_szp_kill
       ledger.session = SESSION_W'(item.session);
       order_ctx.handle = HANDLE_W'(item.handle);
       order_ctx.generation = GEN_W'(item.generation);
-      if (item.accept) begin
+      if (item.accept && !item.cancel) begin
         live[item.handle] = '{session: item.session, account: item.account,
                               generation: item.generation};
       end
@@ -497,6 +501,8 @@ module tb_szp_kill
       "kill_unit_accounts": run_accounts();
       "kill_unit_spread": run_spread();
       "kill_unit_recancel": run_recancel();
+      "kill_unit_pending": run_pending();
+      "kill_unit_refusals": run_refusals();
       default: begin
         $display("ERROR unknown test %s", test_name);
         $fatal(1);
@@ -1326,6 +1332,7 @@ module tb_szp_kill
           tap.generation = $urandom_range(255);
           tap.completion = completion;
           tap.refusal = kind < 8;
+          tap.cancel = kind < 4;
           next_handle = (next_handle + 1 < NUM_HANDLES) ? next_handle + 1 : NUM_HANDLES / 2;
           last_completion[session] = completion;
           slot.slot_valid = 1'b1;
@@ -1357,6 +1364,7 @@ module tb_szp_kill
           if (account_killed) killed = 1;
         end
         recancel.valid = tap.valid && tap.refusal;
+        recancel.cancel = tap.cancel;
         recancel.session = SESSION_W'(tap.session);
         recancel.account = ACCOUNT_FIELD_W'(tap.account);
         recancel.handle = HANDLE_W'(tap.handle);
@@ -1485,6 +1493,312 @@ module tb_szp_kill
         cycle_body();
         step();
       end
+    end
+  endtask
+
+  // Present an accepted client cancel of a live order at its slot; L sets its cancel pending
+  task automatic cancel_order(int handle);
+    pending_t item;
+    slot.slot_valid = 1'b1;
+    slot.ord_valid = 1'b1;
+    slot.session = SESSION_W'(live[handle].session);
+    slot.ord = '0;
+    slot.ord.msg_type = TYPE_CANCEL;
+    slot.ord.session = SESSION_FIELD_W'(live[handle].session);
+    slot.ord.account = ACCOUNT_FIELD_W'(live[handle].account);
+    slot.ord_launch = STAMP_W'(cycle - 1 + DECISION_LATENCY);
+    item.valid = 1;
+    item.accept = 1;
+    item.cancel = 1;
+    item.session = live[handle].session;
+    item.account = live[handle].account;
+    item.handle = handle;
+    item.generation = live[handle].generation;
+    at_ledger[cycle+STAGE_LEDGER] = item;
+  endtask
+
+  // Orders with a client cancel pending get no gate cancel, and an order whose cancel the venue
+  // refused gets one again. Some orders also end, and their handles take new orders, so that a
+  // new order never inherits the cancel state of the old one.
+  task automatic run_pending();
+    bit pending[int];
+    int handles[$];
+    int refusals[int];
+    drop_percent = 0;
+    return_delay = 12;
+    for (int round = 0; round < 4; round++) begin
+      pending.delete();
+      refusals.delete();
+
+      // Fill the summary, then cancel about half of the orders
+      for (int index = 0; index < 600; index++) begin
+        automatic int handle = pick_handle(0, NUM_HANDLES - 1);
+        idle_inputs();
+        cycle_body();
+        if (handle >= 0 && index % 2 == 0) new_order($urandom_range(NUM_SESSIONS - 1), index % 8, handle);
+        step();
+      end
+      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+        idle_inputs();
+        cycle_body();
+        step();
+      end
+      handles.delete();
+      foreach (live[handle]) handles.push_back(handle);
+      foreach (handles[index]) begin
+        idle_inputs();
+        cycle_body();
+        if (chance(50) != 0) begin
+          cancel_order(handles[index]);
+          pending[handles[index]] = 1;
+        end
+        step();
+      end
+      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+        idle_inputs();
+        cycle_body();
+        step();
+      end
+
+      // Refuse some of the cancels one cycle after their L, end some orders of both kinds, and
+      // give a few of the ended handles to new orders
+      foreach (pending[handle]) begin
+        idle_inputs();
+        cycle_body();
+        if (chance(40) != 0) begin
+          recancel.valid = 1'b1;
+          recancel.cancel = 1'b1;
+          recancel.session = SESSION_W'(live[handle].session);
+          recancel.account = ACCOUNT_FIELD_W'(live[handle].account);
+          recancel.handle = HANDLE_W'(handle);
+          recancel.generation = GEN_W'(live[handle].generation);
+          refusals[handle] = 1;
+        end else if (chance(20) != 0 && !freeing.exists(cycle + 1)) begin
+          freeing[cycle+1] = handle;
+        end
+        step();
+
+        // Keep an end and a refusal a cycle apart, as one slot's report is either a refusal or
+        // an end
+        repeat (2) begin
+          idle_inputs();
+          cycle_body();
+          step();
+        end
+      end
+      foreach (refusals[handle]) pending.delete(handle);
+      for (int settle = 0; settle < 4; settle++) begin
+        idle_inputs();
+        cycle_body();
+        step();
+      end
+      handles.delete();
+      foreach (live[handle]) handles.push_back(handle);
+      foreach (handles[index]) begin
+        idle_inputs();
+        cycle_body();
+        if (!pending.exists(handles[index]) && chance(10) != 0 && !freeing.exists(cycle + 1))
+          freeing[cycle+1] = handles[index];
+        step();
+      end
+      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+        idle_inputs();
+        cycle_body();
+        step();
+      end
+      foreach (pending[handle]) if (!live.exists(handle)) pending.delete(handle);
+      for (int index = 0; index < 40; index++) begin
+        automatic int handle = pick_handle(0, NUM_HANDLES - 1);
+        idle_inputs();
+        cycle_body();
+        if (handle >= 0) new_order($urandom_range(NUM_SESSIONS - 1), index % 8, handle);
+        step();
+      end
+      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+        idle_inputs();
+        cycle_body();
+        step();
+      end
+
+      // Kill everything and expect gate cancels for the live orders with no cancel pending
+      handles.delete();
+      foreach (live[handle]) if (!pending.exists(handle)) handles.push_back(handle);
+      handles.sort();
+      foreach (handles[index]) expected[live[handles[index]].session].push_back(handles[index]);
+      $display("cycle %0d: round %0d, %0d live orders, %0d with a cancel pending, %0d refused",
+               cycle, round, live.size(), pending.size(), refusals.size());
+      if (pending.size() == 0 || refusals.size() == 0) begin
+        $display("ERROR round %0d: no pending or refused cancel to test", round);
+        errors++;
+      end
+      idle_inputs();
+      kill_global();
+      step();
+      drain($sformatf("round %0d kill", round), 40_000);
+      compare_offers($sformatf("round %0d", round));
+
+      // Release and end every order before the next round
+      idle_inputs();
+      global_killed = 1'b0;
+      step();
+      handles.delete();
+      foreach (live[handle]) handles.push_back(handle);
+      foreach (handles[index]) begin
+        idle_inputs();
+        cycle_body();
+        freeing[cycle+1] = handles[index];
+        step();
+      end
+      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+        idle_inputs();
+        cycle_body();
+        step();
+      end
+    end
+  endtask
+
+  // A venue that refuses without end while a sweep runs on the same session. Refused cancels
+  // keep the session's queue full, and the sweep must still take a slot after every eight of
+  // them, so every sweep gate cancel is offered in handle order and the kill ends.
+  task automatic run_refusals();
+    tap_t taps[int];
+    int sweep_expected[$];
+    int sweep_offered[$];
+    int resend_offered;
+    int governed;
+    int run;
+    int worst_run;
+    int next_handle;
+    int last_completion;
+    bit held_before;
+    bit refusing;
+    int start;
+    drop_percent = 0;
+    return_delay = 12;
+    next_handle = NUM_HANDLES / 2;
+    governed = 0;
+    resend_offered = 0;
+    run = 0;
+    worst_run = 0;
+    last_completion = -100;
+    held_before = 1'b0;
+
+    // Orders of session 0 in the lower half of the handles
+    for (int index = 0; index < 800; index++) begin
+      automatic int handle = pick_handle(0, NUM_HANDLES / 2 - 1);
+      idle_inputs();
+      cycle_body();
+      if (handle >= 0 && index % 2 == 0) new_order(0, index % 8, handle);
+      step();
+    end
+    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
+      idle_inputs();
+      cycle_body();
+      step();
+    end
+    expect_target(1, 0, -1);
+    sweep_expected = expected[0];
+    expected[0].delete();
+    $display("cycle %0d: %0d live orders on session 0", cycle, sweep_expected.size());
+
+    idle_inputs();
+    kill_global();
+    step();
+    start = cycle;
+    refusing = 1'b1;
+    while (busy || waiting != '0 || in_flight.size() != 0 || taps.size() != 0) begin
+      automatic int session = cycle % NUM_SESSIONS;
+      automatic int before = offered[0].size();
+      automatic bit match_waiting;
+      idle_inputs();
+      cycle_body();
+      #0;
+      match_waiting = u_kill.match_valid[0];
+      take_offers();
+
+      // Count refused cancels taken in a row while a sweep match waits
+      if (offered[0].size() > before) begin
+        automatic int handle = offered[0][offered[0].size()-1];
+        if (handle >= NUM_HANDLES / 2) begin
+          resend_offered++;
+          if (match_waiting) run++;
+          if (run > worst_run) worst_run = run;
+          if (run > 8) begin
+            $display("ERROR cycle %0d: %0d refused cancels in a row ahead of a sweep match", cycle,
+                     run);
+            errors++;
+          end
+        end else begin
+          sweep_offered.push_back(handle);
+          run = 0;
+        end
+      end
+
+      // Refuse on every report slot of session 0 that the framer spacing and s_exe allow, until
+      // the sweep has offered every order
+      if (sweep_offered.size() == sweep_expected.size()) refusing = 1'b0;
+      if (refusing && session == 0 && cycle >= start + 10 && !report_hold[0] && !held_before
+          && cycle - 1 >= last_completion + 6) begin
+        automatic tap_t tap;
+        tap.valid = 1;
+        tap.session = 0;
+        tap.account = 0;
+        tap.handle = next_handle;
+        tap.generation = $urandom_range(255);
+        tap.completion = cycle - 1;
+        tap.refusal = 1;
+        tap.cancel = 1;
+        next_handle = (next_handle + 1 < NUM_HANDLES) ? next_handle + 1 : NUM_HANDLES / 2;
+        last_completion = cycle - 1;
+        slot.slot_valid = 1'b1;
+        slot.exe_valid = 1'b1;
+        slot.session = '0;
+        slot.exe = '0;
+        slot.exe.msg_type = EXEC_CANCEL_REJECTED;
+        slot.exe.account = '0;
+        slot.exe_launch = STAMP_W'(tap.completion + DECISION_LATENCY);
+        taps[cycle+STAGE_LEDGER+1] = tap;
+      end
+      held_before = report_hold[0];
+
+      // Drive the refusal one cycle after its L
+      if (taps.exists(cycle)) begin
+        automatic tap_t tap = taps[cycle];
+        recancel.valid = 1'b1;
+        recancel.cancel = 1'b1;
+        recancel.session = '0;
+        recancel.account = '0;
+        recancel.handle = HANDLE_W'(tap.handle);
+        recancel.generation = GEN_W'(tap.generation);
+        recancel.launch = STAMP_W'(tap.completion + DECISION_LATENCY);
+        live[tap.handle] = '{session: 0, account: 0, generation: tap.generation};
+        governed++;
+        taps.delete(cycle);
+      end
+      check_status();
+      step();
+      if (cycle - start > 60_000) begin
+        $display("ERROR kill not finished after 60000 cycles");
+        errors++;
+        break;
+      end
+    end
+    offered[0].delete();
+    $display("cycle %0d: %0d sweep gate cancels, %0d refused cancels under the kill, %0d sent again, at most %0d in a row ahead of a waiting match",
+             cycle, sweep_offered.size(), governed, resend_offered, worst_run);
+    if (sweep_offered != sweep_expected) begin
+      $display("ERROR sweep offered %0d gate cancels, model %0d, or in another order",
+               sweep_offered.size(), sweep_expected.size());
+      errors++;
+    end
+    if (resend_offered != governed) begin
+      $display("ERROR %0d refused cancels under the kill but %0d gate cancels sent again", governed,
+               resend_offered);
+      errors++;
+    end
+    if (worst_run != 8) begin
+      $display("ERROR the refused cancels never took eight slots in a row ahead of a match");
+      errors++;
     end
   endtask
 
