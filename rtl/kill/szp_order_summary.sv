@@ -76,6 +76,8 @@ module szp_order_summary
 
   // Order half read-modify-write
   place_t                                         order_place;
+  place_t                                         cancel_place;
+  place_t                                         order_lane_place;
   place_t                                         order_op;
   logic                                           order_op_cancel;
   attributes_t                                    order_op_entry;
@@ -123,8 +125,9 @@ module szp_order_summary
   assign init_busy   = init_write;
 
   // Locate the handles of both lanes
-  assign order_place = place_of(accept_valid || cancel_valid,
-                                accept_valid ? accept_handle : cancel_handle);
+  assign order_place = place_of(accept_valid, accept_handle);
+  assign cancel_place = place_of(cancel_valid, cancel_handle);
+  assign order_lane_place = accept_valid ? order_place : cancel_place;
   assign exec_place = place_of(free_valid, free_handle);
 
   // Take a terminal order one cycle late, beside the refusals that arrive one cycle after L.
@@ -151,7 +154,7 @@ module szp_order_summary
       exec_last.valid   <= 1'b0;
       answer_last.valid <= 1'b0;
     end else begin
-      order_op.valid    <= order_place.valid;
+      order_op.valid    <= order_lane_place.valid;
       exec_op.valid     <= exec_place.valid;
       answer_op.valid   <= answer_place.valid;
       order_last.valid  <= order_op.valid;
@@ -161,9 +164,9 @@ module szp_order_summary
   end
 
   always_ff @(posedge clk) begin
-    order_op.bank <= order_place.bank;
-    order_op.row <= order_place.row;
-    order_op.column <= order_place.column;
+    order_op.bank <= order_lane_place.bank;
+    order_op.row <= order_lane_place.row;
+    order_op.column <= order_lane_place.column;
     order_op_cancel <= !accept_valid;
     order_op_entry.session <= accept_session;
     order_op_entry.account <= accept_account;
@@ -255,8 +258,8 @@ module szp_order_summary
         .WIDTH(ORDER_ROW_W)
     ) u_order (
         .clk      (clk),
-        .rd_en_a  (order_place.valid && order_place.bank == BANK_W'(bank)),
-        .rd_addr_a(order_place.row),
+        .rd_en_a  (order_lane_place.valid && order_lane_place.bank == BANK_W'(bank)),
+        .rd_addr_a(order_lane_place.row),
         .rd_data_a(order_read[bank]),
         .rd_en_b  (sweep_read),
         .rd_addr_b(sweep_row),
