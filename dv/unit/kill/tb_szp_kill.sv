@@ -1674,7 +1674,7 @@ module tb_szp_kill
     bit refusing;
     int start;
     drop_percent = 0;
-    return_delay = 12;
+    return_delay = 60;
     next_handle = NUM_HANDLES / 2;
     governed = 0;
     resend_offered = 0;
@@ -1683,8 +1683,9 @@ module tb_szp_kill
     last_completion = -100;
     held_before = 1'b0;
 
-    // Orders of session 0 in the lower half of the handles
-    for (int index = 0; index < 800; index++) begin
+    // Orders of session 0 in the lower half of the handles. Credits return slowly, so that
+    // refusals arrive faster than slots are taken and the queue never empties.
+    for (int index = 0; index < 400; index++) begin
       automatic int handle = pick_handle(0, NUM_HANDLES / 2 - 1);
       idle_inputs();
       cycle_body();
@@ -1708,7 +1709,7 @@ module tb_szp_kill
     refusing = 1'b1;
     while (busy || waiting != '0 || in_flight.size() != 0 || taps.size() != 0) begin
       automatic int session = cycle % NUM_SESSIONS;
-      automatic int before = offered[0].size();
+      automatic int offers_before = offered[0].size();
       automatic bit match_waiting;
       idle_inputs();
       cycle_body();
@@ -1717,7 +1718,7 @@ module tb_szp_kill
       take_offers();
 
       // Count refused cancels taken in a row while a sweep match waits
-      if (offered[0].size() > before) begin
+      if (offered[0].size() > offers_before) begin
         automatic int handle = offered[0][offered[0].size()-1];
         if (handle >= NUM_HANDLES / 2) begin
           resend_offered++;
