@@ -1228,7 +1228,10 @@ build's 8,192 in 16 cycles. Each session moves through the blocks of 512
 handles on its own. Its matches in a block enter its match buffer one a cycle,
 so every further match of the session in one block delays that session's sweep
 by a cycle, and a full match buffer delays it for the cycles it stays full.
-The sessions share the summary's read port. Sessions at the same block share
+The summary also tracks whether each order has a cancel pending, and the sweep
+passes over an order that has one when it reads the order's block, because its
+gate cancel would be dropped at L. Such orders cost the sweep no slot and no
+time. The sessions share the summary's read port. Sessions at the same block share
 each read and sessions at different blocks take turns, so one session's matches
 can slow another session's sweep but never stop it.
 
@@ -1245,7 +1248,9 @@ dropped without any output. It follows that:
   a new order, may or may not receive a gate cancel, depending on whether its
   gate cancel reached L first,
 * an order that has a cancel pending (a client cancel or a gate cancel of an
-  earlier kill) when its gate cancel reaches L receives none,
+  earlier kill) when the sweep reads its block, or when its gate cancel reaches
+  L, receives none from the sweep, and if the venue refuses that cancel under
+  the kill, it receives a gate cancel after the refused cancel (see below),
 * two kills whose targets overlap never cancel an order twice,
 * a client cancel of an order after its gate cancel is rejected with
   ``CANCEL_PENDING``.
@@ -1272,9 +1277,9 @@ state. Every other field is zero.
 Gate cancels after a refused cancel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An order that has a cancel pending when its gate cancel reaches L receives
-none, and if the venue then refuses that cancel, the order would stay open
-under the kill. The gate therefore sends one further gate cancel for the order
+An order that has a cancel pending when the sweep reads it or when its gate
+cancel reaches L receives none, and if the venue then refuses that cancel, the
+order would stay open under the kill. The gate therefore sends one further gate cancel for the order
 when all of the following hold for an ``EXEC_CANCEL_REJECTED`` or
 ``EXEC_REPLACE_REJECTED`` report that reaches L:
 
@@ -1291,9 +1296,20 @@ at L by handle and generation, is dropped there without output when the order
 is no longer live, has a new generation or has a cancel pending, and is
 audited when it is accepted. It does not belong to any kill's sweep, so it is
 not counted among a kill's gate cancels for the bound in `Order and timing`_.
-From the cycle after the report's L until it presents its first beat on
-``m_ord`` or is dropped at L, it is a waiting gate cancel of its session for
-bit 8+\ *s* of ``KILL_STATUS`` and for the hold of ``s_ord``.
+It holds ``s_ord`` of its session as `Waiting bits and the hold of s_ord`_
+states.
+
+The venue can refuse a gate cancel itself, and it can refuse the cancels of one
+order again and again. Each refusal that meets the conditions above is answered
+with exactly one gate cancel, and the gate never sends one on its own, so the
+gate cancels after refused cancels of a session never outnumber the refusing
+reports that its ``s_exe`` carried. An exchange with a venue that keeps refusing
+lasts as long as the venue refuses and ends with the first answer that is not
+a refusal (a venue cancel, a fill of the leaves or a venue reject), or with a
+release of the kill. Such an exchange cannot stop a sweep: while a sweep match
+of the session waits in its match buffer, at most eight gate cancels after
+refused cancels take the session's slots in a row, and the next slot goes to
+the sweep match.
 
 Order and timing
 ~~~~~~~~~~~~~~~~
@@ -1301,24 +1317,33 @@ Order and timing
 The gate cancels of one session leave in the order of the sweeps that found
 them and, within one sweep, in ascending handle order. A gate cancel after a
 refused cancel leaves ahead of every sweep gate cancel of its session that
-takes a slot two or more cycles after the refusing report's L, and those of
-one session leave in the order of their reports. Gate cancels of different sessions are independent. A gate cancel's first beat comes at least
+takes a slot two or more cycles after the refusing report's L, except where
+eight gate cancels after refused cancels have taken the session's slots in a
+row while a sweep match waited, in which case that match takes the next slot.
+Gate cancels after refused cancels of one session leave in the order of their
+reports. Gate cancels of different sessions are independent. A gate cancel's first beat comes at least
 ``SESSION_CANCEL_GAP`` cycles after the first beat of the previous gate cancel
 of its session. It never interrupts another record on ``m_ord``, and it starts
 only when no decision of the session is due within its six beats. A gate cancel
 therefore never delays a decision, and every client record keeps its latency of
 20 cycles. The exact cycle of each gate cancel is otherwise free. With
 ``m_ord`` ready, the first beat of the *n*-th gate cancel that a kill sends on a
-session (counting from 1) comes no later than Tk + 320 + *n* times the
-session's ``SESSION_CANCEL_GAP``, as long as no other kill is in progress. At
+session (counting from 1) comes no later than Tk + 320 + (*n* + *r*) times the
+session's ``SESSION_CANCEL_GAP``, as long as no other kill is in progress.
+*r* is the number of gate cancels after refused cancels of the session whose
+first beat comes after Tk and before that of the *n*-th gate cancel. It is
+zero when the venue refuses nothing, because each of them answers one refusing
+report. At
 the fastest gap of 6, the gate cancels of one session can leave back to back,
 one record every 6 cycles.
 
 With ``m_ord[s]`` and ``m_aud`` ready, the first beat of a gate cancel after a
-refused cancel comes no later than T + 64 + (*j* + 5) times the session's
+refused cancel comes no later than T + 64 + (*j* + 5 + *k*) times the session's
 ``SESSION_CANCEL_GAP``, where T is the cycle in which the refusing report
-completes and *j* is the number of gate cancels after refused cancels of the
-session that wait ahead of it.
+completes, *j* is the number of gate cancels after refused cancels of the
+session that wait ahead of it and *k* is the number of sweep matches that take
+a slot of the session ahead of it under the rule of eight above, at most
+*j*/8 + 1 rounded down.
 
 A kill is in progress from its Tk until its sweep has ended and each order
 that its sweep found has had its gate cancel start on ``m_ord`` or be dropped
@@ -1330,20 +1355,6 @@ An order found by the sweeps of two kills belongs to the earlier kill. Its gate
 cancel takes that kill's place in the order above and counts among that kill's
 gate cancels for the bound, and the later kill sends none for it. The
 ``KILL_STATUS`` bits do not depend on which kill a gate cancel belongs to.
-
-While a session has gate cancels waiting, its ``s_ord`` takes no new record,
-because a session with back-to-back accepted orders leaves no window on
-``m_ord``. ``s_ord_tready[s]`` is low in every cycle in which bit 8+*s* of
-``KILL_STATUS`` reads 1. The bit is set from the cycle after the sweep finds
-the session's first order of the kill. It clears in the cycle in which the
-session's last waiting gate cancel presents its first beat on ``m_ord``, or in
-the cycle after that gate cancel is dropped at L, but not before the sweep has
-read the session's last block. The records already in
-flight still leave at T+20, so ``m_ord`` is free for gate cancels 20 cycles
-after ``tready`` drops. A session whose orders are not targeted is never held.
-One session's gate cancels therefore take at least ``SESSION_CANCEL_GAP``
-times their number, and 1,000 gate cancels on one session need at least 6,000
-cycles of ``m_ord`` by themselves.
 
 The sweep of a kill reads the last block for session *s* no later than
 
@@ -1358,6 +1369,79 @@ session's ``SESSION_CANCEL_GAP``. The last term is the time that the session's
 own gate cancels need to leave once its match buffer and its four gate cancels
 in flight are full. Together with the bound on the *n*-th gate cancel, this
 bounds the cycle in which bit 8+\ *s* clears.
+
+Waiting bits and the hold of s_ord
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A session whose ``m_ord`` carries back-to-back accepted orders leaves no window
+for a gate cancel, so the gate holds the session's ``s_ord`` while it has gate
+cancels waiting. Bit 8+\ *s* of ``KILL_STATUS`` shows this state, and
+``s_ord_tready[s]`` is low in every cycle in which the bit reads 1. The records
+already in flight still leave at T+20, so ``m_ord`` is free for gate cancels 20
+cycles after ``tready`` drops. One session's gate cancels take at least
+``SESSION_CANCEL_GAP`` times their number, and 1,000 gate cancels on one
+session need at least 6,000 cycles of ``m_ord`` by themselves.
+
+The sweep reads the summary one block of 512 handles per cycle. The data of a
+read made in cycle *r* is compared in cycle *r*\ +1, and the matches of session
+*s* in it enter the session's match buffer one per cycle from *r*\ +2 on, in
+ascending handle order, while the buffer has room for them (it holds 8). A
+match is in the buffer from the cycle after it enters until the cycle in which
+its gate cancel takes a slot. The sweep finishes session *s* in the later of
+two cycles: two cycles after it reads the session's last block (the block of
+the highest handles), and the cycle after the session's last match enters the
+buffer.
+
+Bit 8+\ *s* reads 1 in cycle *t* exactly when one or more of these is true:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Reads 1 in cycle *t* when
+   * - Sweep
+     - A sweep that is running has put a match of session *s* into the match
+       buffer before cycle *t*, and it has not finished session *s* by cycle *t*
+   * - Match buffer
+     - The session's match buffer holds a match in cycle *t*
+   * - Gate cancel in flight
+     - A gate cancel of session *s* took a slot before cycle *t*, has not
+       presented its first beat on ``m_ord`` in a cycle up to and including *t*,
+       and was not dropped at an L before cycle *t*
+   * - Refused cancel
+     - A report that owes a gate cancel after a refused cancel to session *s*
+       reached its L before cycle *t*, and that gate cancel has not taken a slot
+       before cycle *t*
+
+It follows that:
+
+* the bit rises in the cycle after the sweep puts the session's first match
+  of a sweep into its buffer, and never before Tk+26 of the kill that started
+  the sweep, or in the cycle after the L of a report that owes a gate cancel
+  after a refused cancel,
+* the bit stays at 1 from the first gate cancel of a sweep on the session to
+  the last, whatever kill each of them belongs to, because a match is first in
+  the buffer and then in flight with no cycle between,
+* the bit clears in the cycle in which the last waiting gate cancel presents
+  its first beat on ``m_ord``, or in the cycle after its L when it is dropped
+  there, but not before the sweep has finished the session,
+* between two sweeps, or between gate cancels after refused cancels, the bit
+  can read 0, and ``s_ord`` then takes records as usual,
+* a session of which no order is found by the sweep and to which no refusal
+  owes a gate cancel is never held.
+
+The bit does not depend on which kill a gate cancel belongs to, and a gate
+cancel dropped at L or sent after a refused cancel counts exactly as the table
+states.
+
+A gate cancel dropped at L shows nothing at the ports, so its L follows from
+this rule. A session has four credits, and a gate cancel holds one from the
+cycle after it takes a slot up to the cycle before its first beat on
+``m_ord``, or up to its L when it is dropped there. The gate cancel at the head of
+a session's offer (the queue of gate cancels after refused cancels first, then
+the match buffer, see `Order and timing`_) takes the first slot of its session
+in which no order record is present, the audit hold is low and a credit is
+free. Its L is 10 cycles after that slot.
 
 Status and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~
