@@ -75,6 +75,16 @@ class szp_gate_model;
   szp_model_account accounts[int];
   szp_model_entry entries[u64_t];
 
+  // Hash table contents that the capacity rules need: COID and entry keys that left their table
+  // recently, the ledger cycles at which orders became terminal, and the rows of each entry key
+  logic [95:0] gone_keys[$];
+  longint gone_cycles[$];
+  bit gone_coid[$];
+  longint terminal_cycles[$];
+  szp_model_rows coid_rows;
+  szp_model_rows entry_rows;
+  longint last_ledger;
+
   // Independent sums for the invariants
   wide_t fill_quantity[u64_t];
   wide_t fill_notional[int];
@@ -110,6 +120,7 @@ class szp_gate_model;
     kill = new(this, num_sessions, num_accounts);
     rate = new();
     reset();
+    if (!szp_model_hash::self_check()) error("the hash functions differ from the check values");
   endfunction
 
   // Clear everything a reset clears
@@ -122,6 +133,15 @@ class szp_gate_model;
     references.clear();
     commit_cycles.delete();
     epoch_base = 0;
+    gone_keys.delete();
+    gone_cycles.delete();
+    gone_coid.delete();
+    terminal_cycles.delete();
+    if (coid_rows == null) coid_rows = new(num_handles / 4);
+    if (entry_rows == null) entry_rows = new(num_handles / 4);
+    coid_rows.clear();
+    entry_rows.clear();
+    last_ledger = 0;
     for (int session = 0; session < MAX_SESSIONS; session++) begin
       expected_order_seq[session] = 1;
       expected_exec_seq[session]  = 1;
@@ -522,8 +542,15 @@ class szp_gate_model;
       end
       static_reasons(rec, options[k], txn.done_cycle, txn.slot, txn.epoch, statics);
       foreach (statics[v]) begin
-        if (statics[v] != REASON_NONE) add_unique(reasons, statics[v]);
-        else add_unique(reasons, late_reason(txn, target, options[k]));
+        int late;
+        if (statics[v] != REASON_NONE) begin
+          add_unique(reasons, statics[v]);
+          continue;
+        end
+        late = late_reason(txn, target, options[k]);
+        add_unique(reasons, late);
+        if (late == REASON_NONE || late == REASON_CAPACITY_POSITIONS)
+          capacity_options(txn, reasons);
       end
     end
   endfunction
@@ -560,6 +587,18 @@ class szp_gate_model;
       end
     end
     return REASON_NONE;
+  endfunction
+
+  // Refusals that the hash tables may make in place of the reason above, as the capacity rules
+  // allow
+  function void capacity_options(szp_txn txn, ref int reasons[$]);
+    order_rec_t rec = txn.order();
+    u64_t pair = entry_key(rec.account, rec.instrument);
+    longint ledger = txn.slot + LEDGER_STAGE;
+    if (rec.msg_type == TYPE_NEW && coid_refusal_free(txn.session, rec.coid, ledger))
+      add_unique(reasons, REASON_CAPACITY_COID);
+    if (!entries.exists(pair) && entries_sharing(pair, ledger) >= 8)
+      add_unique(reasons, REASON_CAPACITY_POSITIONS);
   endfunction
 
   function void replace_deltas(szp_model_order target, order_rec_t rec, output wide_t reserve_delta,
@@ -637,6 +676,7 @@ class szp_gate_model;
         order.live = 0;
         orders[handle] = order;
         coid_map[txn.session][rec.coid] = handle;
+        coid_rows.add(szp_model_hash::coid_key(txn.session, rec.coid));
         live_count++;
         notional_before = 0;
         quantity_before = 0;
@@ -691,7 +731,10 @@ class szp_gate_model;
             order.coid
         ) && coid_map[order.session][order.coid] == order.handle) begin
       coid_map[order.session].delete(order.coid);
+      coid_rows.remove(szp_model_hash::coid_key(order.session, order.coid));
+      left_table(szp_model_hash::coid_key(order.session, order.coid), 1, slot + LEDGER_STAGE);
     end
+    terminal_cycles.push_back(slot + LEDGER_STAGE);
     free_handles.push_back(order.handle);
     free_slots.push_back(slot);
     live_count--;
@@ -709,6 +752,7 @@ class szp_gate_model;
       entry.open_sell_qty = 0;
       entry.net = 0;
       entries[key] = entry;
+      entry_rows.add({32'd0, key});
     end
     return entries[key];
   endfunction
@@ -726,7 +770,52 @@ class szp_gate_model;
       szp_model_account row = account_row(int'(flat[k] >> 32));
       row.gross -= absolute(entries[flat[k]].net);
       entries.delete(flat[k]);
+      entry_rows.remove({32'd0, flat[k]});
+      left_table({32'd0, flat[k]}, 0, last_ledger);
     end
+  endfunction
+
+  // Keep a key that left its table for the cycles in which it still counts
+  function void left_table(logic [95:0] key, bit coid, longint ledger);
+    gone_keys.push_back(key);
+    gone_cycles.push_back(ledger);
+    gone_coid.push_back(coid);
+    while (gone_cycles.size() > 0 && gone_cycles[0] + 10 < ledger) begin
+      void'(gone_keys.pop_front());
+      void'(gone_cycles.pop_front());
+      void'(gone_coid.pop_front());
+    end
+    while (terminal_cycles.size() > 0 && terminal_cycles[0] + 300 < ledger)
+      void'(terminal_cycles.pop_front());
+  endfunction
+
+  // Keys of one table that share a row with a key at a ledger cycle, counting those that left
+  // the table up to two cycles before
+  function int sharing_gone(logic [95:0] key, bit coid, longint ledger, int rows);
+    int count = 0;
+    foreach (gone_keys[k]) begin
+      if (gone_coid[k] != coid || gone_cycles[k] + 2 < ledger || gone_keys[k] == key) continue;
+      if (szp_model_hash::share(gone_keys[k], key, rows)) count++;
+    end
+    return count;
+  endfunction
+
+  // A new order may be refused with CAPACITY_COID when eight other COIDs in the table share a row
+  // with its key, or when four orders became terminal in the 256 cycles before its ledger stage
+  function bit coid_refusal_free(int session, u64_t coid, longint ledger);
+    logic [95:0] key = szp_model_hash::coid_key(session, coid);
+    int terminal = 0;
+    foreach (terminal_cycles[k])
+      if (terminal_cycles[k] < ledger && terminal_cycles[k] + 256 >= ledger) terminal++;
+    if (terminal >= 4) return 1;
+    return coid_rows.sharing(key) + sharing_gone(key, 1, ledger, num_handles / 4) >= 8;
+  endfunction
+
+  // Entries in use that share a row with a pair, for the rule that an order or a fill needing a
+  // new entry may find no room when eight do
+  function int entries_sharing(u64_t pair, longint ledger);
+    logic [95:0] key = {32'd0, pair};
+    return entry_rows.sharing(key) + sharing_gone(key, 0, ledger, num_handles / 4);
   endfunction
 
   // A fill reaches the position and the net notional
@@ -761,6 +850,7 @@ class szp_gate_model;
     bit is_fill = report.msg_type inside {EXEC_PARTIAL_FILL, EXEC_FILL};
     result.anomaly = '0;
     exec_count++;
+    last_ledger = txn.slot + LEDGER_STAGE;
     if (txn.frame_reason != REASON_NONE) begin
       result.anomaly[ANOMALY_MALFORMED] = 1;
       count_anomaly(result.anomaly);

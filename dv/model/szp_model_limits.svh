@@ -66,13 +66,31 @@ class szp_instrument_map;
   endfunction
 
   function void record(u64_t id, bit insert, int index, longint from_cycle, longint to_cycle);
+    szp_instrument_event item = start(id, insert, index, from_cycle);
+    finish(id, item, 1, to_cycle);
+  endfunction
+
+  // A command in flight may land in any cycle until its status is read, so orders decided before
+  // then may see either table
+  function szp_instrument_event start(u64_t id, bit insert, int index, longint from_cycle);
     szp_instrument_event item = new();
     item.insert = insert;
     item.index = index;
     item.from_cycle = from_cycle;
-    item.to_cycle = to_cycle;
+    item.to_cycle = longint'(1) << 62;
     events[id].push_back(item);
-    if (insert) present[id] = index;
+    return item;
+  endfunction
+
+  // Close the window of a command, or drop it when the command changed nothing
+  function void finish(u64_t id, szp_instrument_event item, bit changed, longint to_cycle);
+    if (!changed) begin
+      int position[$] = events[id].find_first_index(x) with (x == item);
+      if (position.size() != 0) events[id].delete(position[0]);
+      return;
+    end
+    item.to_cycle = to_cycle;
+    if (item.insert) present[id] = item.index;
     else present.delete(id);
   endfunction
 

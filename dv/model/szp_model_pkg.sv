@@ -21,6 +21,7 @@ package szp_model_pkg;
   } kind_e;
 
   `include "szp_model_txn.svh"
+  `include "szp_model_hash.svh"
   `include "szp_model_limits.svh"
   `include "szp_model_kill.svh"
   `include "szp_model_rate.svh"

@@ -377,13 +377,14 @@ class szp_tb_env;
   task instrument_command(int command, u64_t id, int index, output int result);
     logic [31:0] status;
     longint from_cycle;
+    szp_instrument_event item = null;
     write(REG_INSTR_ID, id[31:0]);
     write(REG_INSTR_INDEX, 32'(index));
     axil.write(REG_INSTR_CMD, 32'(command), from_cycle);
+    if (command != 3) item = model.instruments.start(id, command == 1, index, from_cycle);
     do read(REG_INSTR_STATUS, status); while (status[INSTR_BUSY]);
     result = int'(status[6:4]);
-    if (result == INSTR_OK && command != 3)
-      model.instruments.record(id, command == 1, index, from_cycle, cycle);
+    if (item != null) model.instruments.finish(id, item, result == INSTR_OK, cycle);
   endtask
 
   task insert_instrument(u64_t id, int index, int expected = INSTR_OK);
