@@ -27,6 +27,13 @@ class szp_kill_event;
   int found[MAX_SESSIONS];
   int resent[MAX_SESSIONS];
   bit taken[MAX_SESSIONS];
+
+  // Handle, first beat and slot of each gate cancel sent, and whether the order had been ruled
+  // out before
+  int sent_handles[MAX_SESSIONS][$];
+  longint sent_beats[MAX_SESSIONS][$];
+  longint sent_slots[MAX_SESSIONS][$];
+  bit sent_late[MAX_SESSIONS][$];
   bit overlapped;
 
   // Latest cycles at which its sweep can start and read each session's last block
@@ -65,6 +72,10 @@ class szp_kill_candidate;
   bit resend;
   longint trigger;
   longint deadline;
+
+  // Slot and first beat of the gate cancel that was sent
+  longint slot;
+  longint first_beat;
 
   // A later gate cancel of the same sweep went out first
   bit passed;
@@ -132,6 +143,8 @@ class szp_kill_model;
   int resends_due;
   int resends_sent;
   bit schedule_stale;
+  int resend_handles[MAX_SESSIONS][$];
+  longint resend_beats[MAX_SESSIONS][$];
 
   // Every gate cancel seen on m_ord, for the mass cancel figures
   int wire_count;
@@ -180,7 +193,11 @@ class szp_kill_model;
     open_count = 0;
     cancels_seen = 0;
     cancels_dropped = 0;
-    for (int session = 0; session < MAX_SESSIONS; session++) resends[session].delete();
+    for (int session = 0; session < MAX_SESSIONS; session++) begin
+      resends[session].delete();
+      resend_handles[session].delete();
+      resend_beats[session].delete();
+    end
     resends_due = 0;
     resends_sent = 0;
     schedule_stale = 1;
@@ -343,6 +360,8 @@ class szp_kill_model;
     candidate.session = order.session;
     candidate.resend = 1;
     candidate.trigger = ledger;
+    candidate.slot = -1;
+    candidate.first_beat = -1;
     candidate.deadline = done_cycle + RESEND_LEAD + longint'(ahead + RESEND_GAPS) *
         cancel_gap[order.session];
     open_count++;
@@ -435,10 +454,34 @@ class szp_kill_model;
     end
   endfunction
 
-  // Gate cancels sent again of a session that can still be waiting for a slot
+  // Gate cancels sent again of a session that can still be waiting for a slot, as known now
   function int resends_waiting(int session);
     int count = 0;
     foreach (resends[session][k]) if (owed(resends[session][k])) count++;
+    return count;
+  endfunction
+
+  // Gate cancels sent again of a session waiting for a slot in a cycle, from the cycle after the
+  // refusing report's L until the slot is taken. One dropped at L shows no slot, so it counts as
+  // waiting from its report on, and unknown tells whether one did.
+  function int resends_waiting_at(int session, longint cycle, output bit unknown,
+                                  output bit settled);
+    int count = 0;
+    unknown = 0;
+    settled = 1;
+    foreach (resends[session][k]) begin
+      szp_kill_candidate candidate = resends[session][k];
+      if (candidate.trigger >= cycle) continue;
+      if (owed(candidate)) begin
+        settled = 0;
+        count++;
+      end else if (candidate.sent) begin
+        if (candidate.slot >= cycle) count++;
+      end else begin
+        unknown = 1;
+        count++;
+      end
+    end
     return count;
   endfunction
 
@@ -666,6 +709,7 @@ class szp_kill_model;
     szp_kill_candidate candidate = null;
     szp_kill_event kill;
     int session = txn.session;
+    bit late;
     cancels_seen++;
 
     // Oldest kill that found the order and whose gate cancels on the session have not yet passed
@@ -699,6 +743,9 @@ class szp_kill_model;
       return out;
     end
     kill = candidate.kill;
+    late = !owed(candidate);
+    candidate.slot = txn.slot;
+    candidate.first_beat = txn.first_beat;
     if (owed(candidate)) waiting[candidate.session]--;
     candidate.sent = 1;
     close(candidate);
@@ -787,6 +834,10 @@ class szp_kill_model;
                   ));
     end
     kill.sent[session]++;
+    kill.sent_handles[session].push_back(int'(out.handle));
+    kill.sent_beats[session].push_back(txn.first_beat);
+    kill.sent_slots[session].push_back(txn.slot);
+    kill.sent_late[session].push_back(late);
     kill.last_handle[session] = int'(out.handle);
     if (kill.first_beat[session] < 0) kill.first_beat[session] = txn.first_beat;
     kill.last_beat[session] = txn.last_beat;
@@ -807,6 +858,8 @@ class szp_kill_model;
     szp_kill_event kill = candidate.kill;
     resends_sent++;
     kill.resent[txn.session]++;
+    resend_handles[txn.session].push_back(int'(out.handle));
+    resend_beats[txn.session].push_back(txn.first_beat);
     if (txn.slot <= candidate.trigger) begin
       model.error($sformatf(
                   "gate cancel for handle %0d in slot %0d, owed only from the refusal at L=%0d",

@@ -15,6 +15,8 @@ class szp_tb_input_monitor;
   longint last_done;
   longint short_first;
   longint stall_allowed_until;
+  longint deferred_until;
+  longint deferred[$];
   longint ready_cycle;
   bit ready_seen;
   int illegal_stalls;
@@ -36,6 +38,8 @@ class szp_tb_input_monitor;
     last_done = -100;
     short_first = -100;
     stall_allowed_until = -1;
+    deferred_until = -1;
+    deferred.delete();
     ready_seen = 0;
     ready_cycle = -1;
   endfunction
@@ -99,6 +103,12 @@ class szp_tb_input_monitor;
     if (vif.tlast && cycle - last_done < SPACING) legal = 1;
     if (cycle < short_first + SPACING) legal = 1;
     if (current != null && current.beats.size() == max_beats - 1 && cycle - last_done < SPACING) begin
+      legal = 1;
+    end
+
+    // Keep a stall that only a later record can explain for a check once that record is known
+    if (!legal && cycle <= deferred_until) begin
+      deferred.push_back(cycle);
       legal = 1;
     end
     if (!legal) begin

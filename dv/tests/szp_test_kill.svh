@@ -10,6 +10,7 @@ virtual class szp_test_kill_base extends szp_test;
   bit frozen;
   szp_tb_venue_action stash[MAX_SESSIONS][$];
   longint order_beats[MAX_SESSIONS][$];
+  bit beats_reported[MAX_SESSIONS][longint];
   int saved_percent[MAX_SESSIONS][3];
 
   function new(szp_tb_env env);
@@ -61,10 +62,11 @@ virtual class szp_test_kill_base extends szp_test;
         if (allowed > env.order_inputs[session].stall_allowed_until)
           env.order_inputs[session].stall_allowed_until = allowed;
 
-        // Four gate cancels sent again waiting for a slot hold s_exe
+        // Four gate cancels sent again waiting for a slot hold s_exe. Their slots are known only
+        // from their audit records, so such a stall is checked once they are.
         if (env.model.kill.resends_waiting(session) + refusals >= szp_kill_model::RESEND_EXEC_HOLD &&
-            env.exec_inputs[session].stall_allowed_until < env.misc.cycle + 2)
-          env.exec_inputs[session].stall_allowed_until = env.misc.cycle + 2;
+            env.exec_inputs[session].deferred_until < env.misc.cycle + 2)
+          env.exec_inputs[session].deferred_until = env.misc.cycle + 2;
       end
     end
   endtask
@@ -215,26 +217,106 @@ virtual class szp_test_kill_base extends szp_test;
     check_held();
   endtask
 
-  // No s_ord beat is taken while a session still has gate cancels of a kill to send. The hold
-  // may end in the cycle of the last gate cancel's first beat.
+  // No s_ord beat is taken from the first to the last gate cancel of one sweep on a session, nor
+  // from the cycle after a refusing report's L to the first beat of the gate cancel it owes. The
+  // hold may end in the cycle of a first beat. A kill's gate cancels sent for orders the model had
+  // already ruled out may come from a later sweep, so they do not stretch its window.
   function void check_held();
     foreach (env.model.kill.events[k]) begin
       szp_kill_event kill = env.model.kill.events[k];
       for (int session = 0; session < env.num_sessions; session++) begin
-        longint last_start;
-        if (kill.sent[session] == 0) continue;
-        last_start = kill.last_beat[session] - longint'(RECORD_BEATS - 1);
-        foreach (order_beats[session][b]) begin
-          if (order_beats[session][b] >= kill.first_beat[session] &&
-              order_beats[session][b] < last_start) begin
-            szp_tb_log::error($sformatf(
-                              "s_ord[%0d] took a beat at cycle %0d while gate cancels of %s waited (%0d to %0d)",
-                              session, order_beats[session][b], kill.describe(),
-                              kill.first_beat[session], last_start - 1));
-            break;
-          end
+        longint first = -1;
+        longint last = -1;
+        foreach (kill.sent_beats[session][n]) begin
+          if (kill.sent_late[session][n]) continue;
+          if (first < 0) first = kill.sent_beats[session][n];
+          last = kill.sent_beats[session][n];
+        end
+        if (last > first) check_window(session, first, last, kill.describe());
+      end
+    end
+    for (int session = 0; session < env.num_sessions; session++) begin
+      foreach (env.model.kill.resends[session][k]) begin
+        szp_kill_candidate candidate = env.model.kill.resends[session][k];
+        if (!candidate.sent) continue;
+        check_window(session, candidate.trigger + 1, candidate.first_beat,
+                     $sformatf("the refusal at L=%0d of handle %0d", candidate.trigger,
+                               candidate.handle));
+      end
+    end
+  endfunction
+
+  // No s_ord beat from the first cycle up to the cycle before the last, each beat reported once
+  function void check_window(int session, longint first, longint last, string what);
+    foreach (order_beats[session][b]) begin
+      if (order_beats[session][b] >= first && order_beats[session][b] < last) begin
+        if (beats_reported[session].exists(order_beats[session][b])) return;
+        beats_reported[session][order_beats[session][b]] = 1;
+        szp_tb_log::error($sformatf(
+                          "s_ord[%0d] took a beat at cycle %0d while gate cancels of %s waited (%0d to %0d)",
+                          session, order_beats[session][b], what, first, last - 1));
+        show_neighbours(session, order_beats[session][b]);
+        return;
+      end
+    end
+  endfunction
+
+  // Each s_exe stall kept for later is legal when four or more gate cancels sent again waited for
+  // a slot in that cycle or one of the two before, because the specification gives no cycle for
+  // tready to follow the count
+  task check_exec_holds();
+    int unknown_count = 0;
+    for (int session = 0; session < env.num_sessions; session++) begin
+      int errors = 0;
+      foreach (env.exec_inputs[session].deferred[k]) begin
+        longint cycle = env.exec_inputs[session].deferred[k];
+        int most = 0;
+        bit unknown;
+        bit settled;
+        bit any_unknown = 0;
+        for (longint back = 0; back <= 2; back++) begin
+          int count = env.model.kill.resends_waiting_at(session, cycle - back, unknown, settled);
+          if (count > most) most = count;
+          any_unknown |= unknown;
+        end
+        if (most >= szp_kill_model::RESEND_EXEC_HOLD) begin
+          if (any_unknown) unknown_count++;
+          continue;
+        end
+        errors++;
+        if (errors <= 5) begin
+          szp_tb_log::error($sformatf(
+                            "s_exe[%0d] held at cycle %0d with %0d gate cancels sent again waiting for a slot",
+                            session, cycle, most));
         end
       end
+      env.exec_inputs[session].deferred.delete();
+    end
+    if (unknown_count > 0) begin
+      step($sformatf("%0d s_exe stalls counted a gate cancel sent again that was dropped at L",
+                     unknown_count));
+    end
+  endtask
+
+  // Print the gate cancels of every kill on a session that started near a cycle
+  function void show_neighbours(int session, longint cycle);
+    foreach (env.model.kill.events[k]) begin
+      szp_kill_event kill = env.model.kill.events[k];
+      foreach (kill.sent_beats[session][n]) begin
+        if (kill.sent_beats[session][n] < cycle - 400 || kill.sent_beats[session][n] > cycle + 400)
+          continue;
+        $display("  %s: gate cancel %0d for handle %0d in slot %0d, first beat %0d%s",
+                 kill.describe(), n + 1, kill.sent_handles[session][n], kill.sent_slots[session][n],
+                 kill.sent_beats[session][n],
+                 kill.sent_late[session][n] ? ", after the model had ruled it out" : "");
+      end
+    end
+    foreach (env.model.kill.resend_beats[session][n]) begin
+      if (env.model.kill.resend_beats[session][n] < cycle - 400 ||
+          env.model.kill.resend_beats[session][n] > cycle + 400)
+        continue;
+      $display("  gate cancel sent again for handle %0d, first beat %0d",
+               env.model.kill.resend_handles[session][n], env.model.kill.resend_beats[session][n]);
     end
   endfunction
 
@@ -306,6 +388,8 @@ virtual class szp_test_kill_base extends szp_test;
 
   task finish_kill_checks();
     wait_owed_cancels();
+    check_held();
+    check_exec_holds();
     void'(env.model.kill.missing());
     void'(env.model.kill.stranded(env.cycle));
     step($sformatf("%0d gate cancels sent again after a refusal, %0d still owed",
