@@ -74,6 +74,10 @@ class szp_test_catalog;
         szp_test_instrument_eviction test = new(env);
         return test;
       end
+      "eviction_lookup": begin
+        szp_test_eviction_lookup test = new(env);
+        return test;
+      end
       "egress_backpressure": begin
         szp_test_egress_backpressure test = new(env);
         return test;

@@ -19,5 +19,6 @@ package szp_test_pkg;
   `include "szp_test_races.svh"
   `include "szp_test_rate.svh"
   `include "szp_test_audit.svh"
+  `include "szp_test_coverage.svh"
   `include "szp_test_catalog.svh"
 endpackage
