@@ -78,6 +78,18 @@ class szp_test_catalog;
         szp_test_eviction_lookup test = new(env);
         return test;
       end
+      "positions_full_fill": begin
+        szp_test_positions_full_fill test = new(env);
+        return test;
+      end
+      "coid_capacity": begin
+        szp_test_coid_capacity test = new(env);
+        return test;
+      end
+      "coid_collide": begin
+        szp_test_coid_collide test = new(env);
+        return test;
+      end
       "egress_backpressure": begin
         szp_test_egress_backpressure test = new(env);
         return test;
@@ -152,6 +164,10 @@ class szp_test_catalog;
       end
       "kill_cancel_refused": begin
         szp_test_kill_cancel_refused test = new(env);
+        return test;
+      end
+      "gate_cancel_refused": begin
+        szp_test_gate_cancel_refused test = new(env);
         return test;
       end
       "kill_account_burst": begin

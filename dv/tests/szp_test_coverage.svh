@@ -57,3 +57,208 @@ class szp_test_eviction_lookup extends szp_test;
     env.finish_checks();
   endtask
 endclass
+
+// Unattributed fills on new pairs take the entries that orders leave free, until one finds the
+// account-instrument table full
+class szp_test_positions_full_fill extends szp_test;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  // A fill that matches no order, named by its account and instrument
+  function exec_rec_t stray_fill(int pair, int accounts, longint quantity);
+    return szp_tb_records::report(EXEC_FILL, 0, env.venues[0].next_seq++,
+                                  (u64_t'(3) << 56) + u64_t'(pair), pair % accounts,
+                                  env.instrument_id(pair / accounts), 0, 0, 0, quantity, 100);
+  endfunction
+
+  // Next pair from a candidate on whose rows fewer than eight entries in use sit, so that the
+  // hash table has room for it whenever the count of entries does
+  function int roomy_pair(ref int candidate, input int accounts);
+    while (env.model.entries_sharing(szp_gate_model::entry_key(
+               candidate % accounts, env.instrument_id(candidate / accounts)), env.cycle) >= 8)
+      candidate++;
+    return candidate++;
+  endfunction
+
+  task run();
+    int accounts = env.num_accounts;
+    int orders = env.num_handles - env.model.position_reserve;
+    int instruments = (orders + 4 * env.model.position_reserve + 4 * accounts - 1) / accounts;
+    int candidate = orders;
+    int full_before;
+    int unattributed_before;
+    u64_t coid;
+    szp_txn txn;
+    szp_txn last;
+    venue_off();
+    env.reset_block();
+    env.setup_basic(accounts, instruments);
+
+    // Fill the table up to the reserve
+    step($sformatf("%0d orders on distinct pairs of %0d accounts and %0d instruments", orders,
+                   accounts, instruments));
+    for (int pair = 0; pair < orders - 1; pair++) begin
+      env.clients[0].send(env.clients[0].new_order(pair % accounts,
+                                                   env.instrument_id(pair / accounts), 0, 1, 100,
+                                                   coid));
+      if (pair % 2048 == 2047) begin
+        step($sformatf("%0d orders sent", pair + 1));
+        env.wait_quiet(2);
+      end
+    end
+    env.wait_quiet();
+    new_order(0, (orders - 1) % accounts, env.instrument_id((orders - 1) / accounts), 0, 1, 100,
+              REASON_NONE, "last order of the fill", last);
+    env.wait_quiet();
+    expect_reached(env.board.capacity_rejects == 0, "every order of the fill accepted");
+    expect_reached(env.model.free_entries() == env.model.position_reserve,
+                   "only the reserve left free");
+
+    // Take the reserve with fills
+    step($sformatf("unattributed fills on %0d new pairs with room in their rows",
+                   env.model.position_reserve + 2));
+    full_before = env.model.anomaly_kinds[ANOMALY_POSITION_FULL];
+    unattributed_before = env.model.anomaly_kinds[ANOMALY_UNATTRIBUTED];
+    for (int fill = 0; fill < env.model.position_reserve + 2; fill++) begin
+      send_exec(0, stray_fill(roomy_pair(candidate, accounts), accounts, 1));
+    end
+    step($sformatf("%0d fills found the table full, %0d entries free in the model",
+                   env.model.anomaly_kinds[ANOMALY_POSITION_FULL] - full_before,
+                   env.model.free_entries()));
+    expect_reached(env.model.anomaly_kinds[ANOMALY_UNATTRIBUTED] - unattributed_before ==
+                   env.model.position_reserve + 2, "every fill unattributed");
+    expect_reached(env.model.anomaly_kinds[ANOMALY_POSITION_FULL] - full_before >= 2,
+                   "fills that find the table full");
+
+    // Fills on open pairs still reach their entries
+    step("a fill on an open pair, then an order on a new pair");
+    send_exec(0, stray_fill(0, accounts, 2));
+    new_order(0, 1, env.instrument_id(instruments - 1), 1, 1, 100, REASON_CAPACITY_POSITIONS,
+              "new pair with the table full", txn);
+
+    // A venue cancel of an order on a pair of its own frees its entry
+    step("a venue cancel frees an entry, which the next fill takes");
+    if (last == null) return;
+    report(0, EXEC_CANCELLED, last);
+    full_before = env.model.anomaly_kinds[ANOMALY_POSITION_FULL];
+    send_exec(0, stray_fill(roomy_pair(candidate, accounts), accounts, 1));
+    expect_reached(env.model.anomaly_kinds[ANOMALY_POSITION_FULL] == full_before,
+                   "a fill takes the freed entry");
+    send_exec(0, stray_fill(candidate++, accounts, 1));
+    expect_reached(env.model.anomaly_kinds[ANOMALY_POSITION_FULL] == full_before + 1,
+                   "the next fill on a new pair finds the table full");
+    env.finish_checks();
+  endtask
+endclass
+
+// COIDs of session 0 whose keys share both rows of the COID table, found from the hash functions
+virtual class szp_test_coid_rows extends szp_test;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task find_group(int size, u64_t base, ref u64_t group[$]);
+    int rows = env.num_handles / 4;
+    int target = szp_model_hash::row(szp_model_hash::coid_key(0, base), 0, rows);
+    u64_t by_row[int][$];
+    longint tried = 0;
+    int row;
+    group.delete();
+    for (u64_t coid = base; group.size() == 0; coid++) begin
+      logic [95:0] key = szp_model_hash::coid_key(0, coid);
+      tried++;
+      if (szp_model_hash::row(key, 0, rows) != target) continue;
+      row = szp_model_hash::row(key, 1, rows);
+      by_row[row].push_back(coid);
+      if (by_row[row].size() == size) group = by_row[row];
+    end
+    step($sformatf("%0d COIDs share way 0 row %0d and one way 1 row, %0d candidates hashed", size,
+                   target, tried));
+  endtask
+
+  function int count(int reason);
+    return env.board.reason_seen.exists(reason) ? env.board.reason_seen[reason] : 0;
+  endfunction
+endclass
+
+// Thirteen new orders whose COIDs share both rows, one more than the rows and the stash hold
+class szp_test_coid_capacity extends szp_test_coid_rows;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    u64_t group[$];
+    szp_txn txn;
+    int accepted = 0;
+    venue_off();
+    bring_up(8, 8);
+    find_group(13, u64_t'(5) << 40, group);
+
+    step("new orders on the COIDs in turn");
+    foreach (group[k]) begin
+      env.order(0, env.clients[0].make(TYPE_NEW, group[k], k % 8, env.instrument_id(k % 8), 0, 1,
+                                       100), txn);
+      if (txn != null && !txn.on_reject_port) accepted++;
+    end
+    step($sformatf("%0d accepted, %0d refused with CAPACITY_COID", accepted,
+                   count(REASON_CAPACITY_COID)));
+    expect_reached(count(REASON_CAPACITY_COID) > 0, "a CAPACITY_COID reject");
+
+    step("a venue cancel frees a place, and a refused COID is sent again");
+    foreach (env.model.orders[handle]) begin
+      szp_model_order order = env.model.orders[handle];
+      if (!order.live) continue;
+      send_exec(0, szp_tb_records::report(EXEC_CANCELLED, 0, env.venues[0].next_seq++, order.coid,
+                                          order.account, order.instrument, order.sell,
+                                          order.handle, order.generation, 0, 0));
+      break;
+    end
+    env.order(0, env.clients[0].make(TYPE_NEW, group[12], 1, env.instrument_id(1), 0, 1, 100), txn);
+    env.finish_checks();
+  endtask
+endclass
+
+// Orders on twelve COIDs that share both rows, filled at once and sent again, so that removals and
+// inserts meet on the same slot RAMs
+class szp_test_coid_collide extends szp_test_coid_rows;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    u64_t group[$];
+    int rounds = 300;
+    int sent = 0;
+    void'($value$plusargs("rounds=%d", rounds));
+    bring_up(8, 8);
+    env.venues[0].reject_percent = 0;
+    env.venues[0].fill_percent = 100;
+    env.venues[0].partial_percent = 0;
+    env.venues[0].unsolicited_percent = 0;
+    env.venues[0].late_fill_percent = 0;
+    env.venues[0].overfill_percent = 0;
+    env.venues[0].delay_min = 4;
+    env.venues[0].delay_max = 40;
+    find_group(12, u64_t'(9) << 40, group);
+
+    step($sformatf("%0d rounds of new orders on every COID of the group not live", rounds));
+    for (int round = 0; round < rounds; round++) begin
+      foreach (group[k]) begin
+        if (env.model.live_order(0, group[k]) != null) continue;
+        env.clients[0].send(env.clients[0].make(TYPE_NEW, group[k], k % 8,
+                                                env.instrument_id(k % 8), k % 2, 1, 100));
+        sent++;
+        while (env.order_drivers[0].queue.size() > 1) env.wait_cycles(1);
+      end
+      env.wait_cycles(4);
+      if (round % 100 == 99) step($sformatf("%0d rounds, %0d orders sent", round + 1, sent));
+    end
+    env.wait_quiet();
+    step($sformatf("%0d orders: %0d accepted, %0d CAPACITY_COID, %0d DUPLICATE_COID", sent,
+                   count(REASON_NONE), count(REASON_CAPACITY_COID), count(REASON_DUPLICATE_COID)));
+    expect_reached(count(REASON_NONE) >= sent / 2, "most orders accepted");
+    env.finish_checks();
+  endtask
+endclass

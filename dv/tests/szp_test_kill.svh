@@ -1556,3 +1556,107 @@ class szp_test_kill_account_burst extends szp_test_kill_base;
     txn = env.decided[session][seq[31:0]];
   endtask
 endclass
+
+// The venue refuses one order's gate cancel and then every gate cancel sent again for it, while
+// the kill's other gate cancels leave
+class szp_test_gate_cancel_refused extends szp_test_kill_base;
+  localparam int ORDERS = 48;
+  localparam int REFUSALS = 6;
+  localparam int GAP = 12;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  // A report answering the order's latest cancel, from its state in the model
+  function exec_rec_t answer_of(szp_model_order order, logic [7:0] msg_type);
+    return szp_tb_records::report(msg_type, order.session, env.venues[order.session].next_seq++,
+                                  order.coid, order.account, order.instrument, order.sell,
+                                  order.handle, order.generation, 0, 0);
+  endfunction
+
+  // Wait until the model has applied a new gate cancel of the order
+  task wait_gate_cancel(szp_model_order order, longint after_slot, output bit seen);
+    longint limit = env.cycle + 3000;
+    seen = 0;
+    while (env.cycle < limit) begin
+      if (order.live && order.cancel_pending && order.cancel_slot > after_slot) begin
+        seen = 1;
+        return;
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task run();
+    int account = 3;
+    int session = env.num_sessions - 1;
+    int refused = 0;
+    int resends_before;
+    longint slot = -1;
+    longint last;
+    bit seen;
+    szp_txn victim;
+    szp_txn txn;
+    order_rec_t out;
+    szp_model_order order;
+    szp_kill_event kill;
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+    for (int target = 0; target < env.num_sessions; target++) cancel_gap(target, GAP);
+
+    // Orders of the account on every session, the refused one first on its session
+    step($sformatf("%0d orders of account %0d on each of %0d sessions", ORDERS, account,
+                   env.num_sessions));
+    for (int index = 0; index < ORDERS; index++) begin
+      for (int target = 0; target < env.num_sessions; target++) begin
+        place(target, index % 4 == 3 ? account + 1 : account, 100 * target + index, 10, 1000, txn);
+        if (target == session && index == 0) victim = txn;
+      end
+    end
+    env.wait_quiet();
+    if (victim == null || victim.on_reject_port) begin
+      szp_tb_log::error("the order to be refused was not accepted");
+      return;
+    end
+    out = victim.out_image;
+    order = env.model.orders[int'(out.handle)];
+    resends_before = env.model.kill.resends_sent;
+
+    // Refuse the sweep's gate cancel and every gate cancel sent again
+    kill_account(account, 1);
+    kill = last_kill();
+    if (kill == null) return;
+    step($sformatf("%s, the venue refuses the cancels of handle %0d %0d times", kill.describe(),
+                   order.handle, REFUSALS));
+    while (refused < REFUSALS) begin
+      wait_gate_cancel(order, slot, seen);
+      if (!seen) begin
+        szp_tb_log::error($sformatf("no gate cancel of handle %0d after %0d refusals",
+                                    order.handle, refused));
+        break;
+      end
+      slot = order.cancel_slot;
+      env.wait_cycles(20);
+      env.send_report(session, answer_of(order, EXEC_CANCEL_REJECTED));
+      refused++;
+      step($sformatf("refusal %0d of the gate cancel in slot %0d", refused, slot));
+    end
+
+    // The last gate cancel is taken
+    wait_gate_cancel(order, slot, seen);
+    expect_reached(seen, "a gate cancel after the last refusal");
+    if (seen) send_exec(session, answer_of(order, EXEC_CANCELLED));
+    wait_kill_done();
+    wait_owed_cancels();
+    report_kill(kill, kill.describe(), last);
+    step($sformatf("%0d refusals, %0d gate cancels sent again", refused,
+                   env.model.kill.resends_sent - resends_before));
+    expect_reached(env.model.kill.resends_sent - resends_before == REFUSALS,
+                   "one gate cancel sent again for every refusal");
+    expect_reached(!kill.overlapped, "the sweep's gate cancels checked against their bound");
+    expect_reached(!order.live, "the refused order ended");
+    finish_kill_checks();
+  endtask
+endclass
