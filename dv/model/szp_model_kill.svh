@@ -73,9 +73,11 @@ class szp_kill_candidate;
   longint trigger;
   longint deadline;
 
-  // Slot and first beat of the gate cancel that was sent
+  // Slot and first beat of the gate cancel that was sent, and the sweep gate cancels that took a
+  // slot ahead of it after eight gate cancels sent again in a row
   longint slot;
   longint first_beat;
+  int overtaken;
 
   // A later gate cancel of the same sweep went out first
   bit passed;
@@ -112,6 +114,9 @@ class szp_kill_model;
   // Gate cancels sent again of a session waiting for a slot that hold its s_exe
   localparam int RESEND_EXEC_HOLD = 4;
 
+  // Gate cancels sent again in a row after which a waiting sweep match takes the next slot
+  localparam int RESEND_RUN = 8;
+
   szp_gate_model model;
   int num_sessions;
   int num_accounts;
@@ -145,6 +150,7 @@ class szp_kill_model;
   bit schedule_stale;
   int resend_handles[MAX_SESSIONS][$];
   longint resend_beats[MAX_SESSIONS][$];
+  int resend_run[MAX_SESSIONS];
 
   // Every gate cancel seen on m_ord, for the mass cancel figures
   int wire_count;
@@ -197,6 +203,7 @@ class szp_kill_model;
       resends[session].delete();
       resend_handles[session].delete();
       resend_beats[session].delete();
+      resend_run[session] = 0;
     end
     resends_due = 0;
     resends_sent = 0;
@@ -362,6 +369,7 @@ class szp_kill_model;
     candidate.trigger = ledger;
     candidate.slot = -1;
     candidate.first_beat = -1;
+    candidate.overtaken = 0;
     candidate.deadline = done_cycle + RESEND_LEAD + longint'(ahead + RESEND_GAPS) *
         cancel_gap[order.session];
     open_count++;
@@ -709,6 +717,7 @@ class szp_kill_model;
     szp_kill_candidate candidate = null;
     szp_kill_event kill;
     int session = txn.session;
+    int ahead_resends;
     bit late;
     cancels_seen++;
 
@@ -813,15 +822,21 @@ class szp_kill_model;
       apply_resend(txn, candidate, out);
       return order == null ? out : expected;
     end
+    // A sweep gate cancel goes ahead of gate cancels sent again only after eight of them in a row
     foreach (resends[session][k]) begin
       szp_kill_candidate other = resends[session][k];
       if (owed(other) && other.trigger + 1 < txn.slot) begin
+        if (resend_run[session] >= RESEND_RUN) begin
+          foreach (resends[session][ahead]) if (owed(resends[session][ahead])) resends[session][ahead].overtaken++;
+          break;
+        end
         model.error($sformatf(
                     "sweep gate cancel for handle %0d in slot %0d ahead of the gate cancel owed to handle %0d since L=%0d",
                     out.handle, txn.slot, other.handle, other.trigger));
         break;
       end
     end
+    resend_run[session] = 0;
     if (kill.sent[session] > 0 && int'(out.handle) <= kill.last_handle[session]) begin
       model.error($sformatf("gate cancel for handle %0d after handle %0d in the same sweep",
                             out.handle, kill.last_handle[session]));
@@ -841,12 +856,19 @@ class szp_kill_model;
     kill.last_handle[session] = int'(out.handle);
     if (kill.first_beat[session] < 0) kill.first_beat[session] = txn.first_beat;
     kill.last_beat[session] = txn.last_beat;
-    if (!kill.overlapped && txn.first_beat >
-        kill.write_cycle + 320 + longint'(kill.sent[session]) * cancel_gap[session]) begin
+    // Bound on the n-th, counting the gate cancels sent again that started after Tk and before it
+    ahead_resends = 0;
+    foreach (resend_beats[session][k]) begin
+      if (resend_beats[session][k] > kill.write_cycle && resend_beats[session][k] < txn.first_beat)
+        ahead_resends++;
+    end
+    if (!kill.overlapped && txn.first_beat > kill.write_cycle + 320 +
+        longint'(kill.sent[session] + ahead_resends) * cancel_gap[session]) begin
       model.error($sformatf(
-                  "gate cancel %0d of %s on session %0d starts at Tk+%0d, later than Tk+320+%0d*%0d",
+                  "gate cancel %0d of %s on session %0d starts at Tk+%0d, later than Tk+320+(%0d+%0d)*%0d",
                   kill.sent[session], kill.describe(), session,
-                  txn.first_beat - kill.write_cycle, kill.sent[session], cancel_gap[session]));
+                  txn.first_beat - kill.write_cycle, kill.sent[session], ahead_resends,
+                  cancel_gap[session]));
     end
     return order == null ? out : expected;
   endfunction
@@ -857,6 +879,7 @@ class szp_kill_model;
                              order_rec_t out);
     szp_kill_event kill = candidate.kill;
     resends_sent++;
+    resend_run[txn.session]++;
     kill.resent[txn.session]++;
     resend_handles[txn.session].push_back(int'(out.handle));
     resend_beats[txn.session].push_back(txn.first_beat);
@@ -875,11 +898,12 @@ class szp_kill_model;
         break;
       end
     end
-    if (txn.first_beat > candidate.deadline) begin
+    if (txn.first_beat > candidate.deadline + longint'(candidate.overtaken) * cancel_gap[txn.session]) begin
       model.error($sformatf(
                   "gate cancel for handle %0d sent again at cycle %0d, %0d cycles after the refusal at L=%0d, later than its bound of %0d",
                   out.handle, txn.first_beat, txn.first_beat - candidate.trigger, candidate.trigger,
-                  candidate.deadline - candidate.trigger));
+                  candidate.deadline + longint'(candidate.overtaken) * cancel_gap[txn.session] -
+                  candidate.trigger));
     end
   endfunction
 
