@@ -266,8 +266,10 @@ virtual class szp_test_kill_base extends szp_test;
   // tready to follow the count
   task check_exec_holds();
     int unknown_count = 0;
+    int checked = 0;
     for (int session = 0; session < env.num_sessions; session++) begin
       int errors = 0;
+      checked += env.exec_inputs[session].deferred.size();
       foreach (env.exec_inputs[session].deferred[k]) begin
         longint cycle = env.exec_inputs[session].deferred[k];
         int most = 0;
@@ -292,10 +294,8 @@ virtual class szp_test_kill_base extends szp_test;
       end
       env.exec_inputs[session].deferred.delete();
     end
-    if (unknown_count > 0) begin
-      step($sformatf("%0d s_exe stalls counted a gate cancel sent again that was dropped at L",
-                     unknown_count));
-    end
+    step($sformatf("%0d s_exe stalls checked against gate cancels sent again, %0d of them counting one dropped at L",
+                   checked, unknown_count));
   endtask
 
   // Print the gate cancels of every kill on a session that started near a cycle
@@ -1557,11 +1557,9 @@ class szp_test_kill_account_burst extends szp_test_kill_base;
   endtask
 endclass
 
-// The venue refuses one order's gate cancel and then every gate cancel sent again for it, while
-// the kill's other gate cancels leave
+// The venue refuses the gate cancels of a few orders and then every gate cancel sent again for
+// them, while the kill's sweep gate cancels leave on the same session
 class szp_test_gate_cancel_refused extends szp_test_kill_base;
-  localparam int ORDERS = 48;
-  localparam int REFUSALS = 6;
   localparam int GAP = 12;
 
   function new(szp_tb_env env);
@@ -1589,74 +1587,86 @@ class szp_test_gate_cancel_refused extends szp_test_kill_base;
   endtask
 
   task run();
+    int orders = 48;
+    int victims = 1;
+    int refusals = 6;
     int account = 3;
     int session = env.num_sessions - 1;
     int refused = 0;
     int resends_before;
-    longint slot = -1;
     longint last;
     bit seen;
-    szp_txn victim;
     szp_txn txn;
     order_rec_t out;
-    szp_model_order order;
+    szp_model_order targets[$];
+    longint slots[$];
     szp_kill_event kill;
+    void'($value$plusargs("orders=%d", orders));
+    void'($value$plusargs("victims=%d", victims));
+    void'($value$plusargs("refusals=%d", refusals));
     venue_off();
     bring_up(8, 8);
     kill_setup();
     for (int target = 0; target < env.num_sessions; target++) cancel_gap(target, GAP);
 
-    // Orders of the account on every session, the refused one first on its session
-    step($sformatf("%0d orders of account %0d on each of %0d sessions", ORDERS, account,
-                   env.num_sessions));
-    for (int index = 0; index < ORDERS; index++) begin
+    // Orders of the account on every session, the refused ones first on their session
+    step($sformatf("%0d orders on each of %0d sessions, %0d of them refused %0d times", orders,
+                   env.num_sessions, victims, refusals));
+    for (int index = 0; index < orders; index++) begin
       for (int target = 0; target < env.num_sessions; target++) begin
-        place(target, index % 4 == 3 ? account + 1 : account, 100 * target + index, 10, 1000, txn);
-        if (target == session && index == 0) victim = txn;
+        place(target, index % 4 == 3 ? account + 1 : account, 1000 * target + index, 10, 1000, txn);
+        if (target == session && index % 4 != 3 && targets.size() < victims && txn != null &&
+            !txn.on_reject_port) begin
+          out = txn.out_image;
+          targets.push_back(env.model.orders[int'(out.handle)]);
+          slots.push_back(-1);
+        end
       end
     end
     env.wait_quiet();
-    if (victim == null || victim.on_reject_port) begin
-      szp_tb_log::error("the order to be refused was not accepted");
-      return;
-    end
-    out = victim.out_image;
-    order = env.model.orders[int'(out.handle)];
+    expect_reached(targets.size() == victims, "the orders to be refused accepted");
     resends_before = env.model.kill.resends_sent;
 
-    // Refuse the sweep's gate cancel and every gate cancel sent again
+    // Refuse the sweep's gate cancels and every gate cancel sent again
     kill_account(account, 1);
     kill = last_kill();
     if (kill == null) return;
-    step($sformatf("%s, the venue refuses the cancels of handle %0d %0d times", kill.describe(),
-                   order.handle, REFUSALS));
-    while (refused < REFUSALS) begin
-      wait_gate_cancel(order, slot, seen);
-      if (!seen) begin
-        szp_tb_log::error($sformatf("no gate cancel of handle %0d after %0d refusals",
-                                    order.handle, refused));
-        break;
+    step($sformatf("%s, the venue refuses the cancels of %0d orders", kill.describe(), victims));
+    for (int round = 0; round < refusals; round++) begin
+      foreach (targets[v]) begin
+        wait_gate_cancel(targets[v], slots[v], seen);
+        if (!seen) begin
+          szp_tb_log::error($sformatf("no gate cancel of handle %0d after %0d refusals",
+                                      targets[v].handle, round));
+          continue;
+        end
+        slots[v] = targets[v].cancel_slot;
+        env.send_report(session, answer_of(targets[v], EXEC_CANCEL_REJECTED));
+        refused++;
       end
-      slot = order.cancel_slot;
       env.wait_cycles(20);
-      env.send_report(session, answer_of(order, EXEC_CANCEL_REJECTED));
-      refused++;
-      step($sformatf("refusal %0d of the gate cancel in slot %0d", refused, slot));
+      step($sformatf("round %0d of refusals, %0d in all", round + 1, refused));
     end
 
-    // The last gate cancel is taken
-    wait_gate_cancel(order, slot, seen);
-    expect_reached(seen, "a gate cancel after the last refusal");
-    if (seen) send_exec(session, answer_of(order, EXEC_CANCELLED));
+    // The exchange ends with the first answer that is not a refusal
+    foreach (targets[v]) begin
+      wait_gate_cancel(targets[v], slots[v], seen);
+      expect_reached(seen, "a gate cancel after the last refusal");
+      if (seen) send_exec(session, answer_of(targets[v], EXEC_CANCELLED));
+    end
     wait_kill_done();
     wait_owed_cancels();
     report_kill(kill, kill.describe(), last);
     step($sformatf("%0d refusals, %0d gate cancels sent again", refused,
                    env.model.kill.resends_sent - resends_before));
-    expect_reached(env.model.kill.resends_sent - resends_before == REFUSALS,
+    expect_reached(env.model.kill.resends_sent - resends_before == refused,
                    "one gate cancel sent again for every refusal");
+    expect_reached(refused == victims * refusals, "every planned refusal sent");
     expect_reached(!kill.overlapped, "the sweep's gate cancels checked against their bound");
-    expect_reached(!order.live, "the refused order ended");
+    foreach (targets[v]) expect_reached(!targets[v].live, "the refused orders ended");
+    env.wait_cycles(200);
+    expect_reached(env.model.kill.resends_sent - resends_before == refused,
+                   "no gate cancel sent again after the exchange ended");
     finish_kill_checks();
   endtask
 endclass
