@@ -10,6 +10,7 @@ virtual class szp_test_kill_base extends szp_test;
   bit frozen;
   szp_tb_venue_action stash[MAX_SESSIONS][$];
   longint order_beats[MAX_SESSIONS][$];
+  bit beats_reported[MAX_SESSIONS][longint];
   int saved_percent[MAX_SESSIONS][3];
 
   function new(szp_tb_env env);
@@ -61,10 +62,11 @@ virtual class szp_test_kill_base extends szp_test;
         if (allowed > env.order_inputs[session].stall_allowed_until)
           env.order_inputs[session].stall_allowed_until = allowed;
 
-        // Four gate cancels sent again waiting for a slot hold s_exe
+        // Four gate cancels sent again waiting for a slot hold s_exe. Their slots are known only
+        // from their audit records, so such a stall is checked once they are.
         if (env.model.kill.resends_waiting(session) + refusals >= szp_kill_model::RESEND_EXEC_HOLD &&
-            env.exec_inputs[session].stall_allowed_until < env.misc.cycle + 2)
-          env.exec_inputs[session].stall_allowed_until = env.misc.cycle + 2;
+            env.exec_inputs[session].deferred_until < env.misc.cycle + 2)
+          env.exec_inputs[session].deferred_until = env.misc.cycle + 2;
       end
     end
   endtask
@@ -215,26 +217,106 @@ virtual class szp_test_kill_base extends szp_test;
     check_held();
   endtask
 
-  // No s_ord beat is taken while a session still has gate cancels of a kill to send. The hold
-  // may end in the cycle of the last gate cancel's first beat.
+  // No s_ord beat is taken from the first to the last gate cancel of one sweep on a session, nor
+  // from the cycle after a refusing report's L to the first beat of the gate cancel it owes. The
+  // hold may end in the cycle of a first beat. A kill's gate cancels sent for orders the model had
+  // already ruled out may come from a later sweep, so they do not stretch its window.
   function void check_held();
     foreach (env.model.kill.events[k]) begin
       szp_kill_event kill = env.model.kill.events[k];
       for (int session = 0; session < env.num_sessions; session++) begin
-        longint last_start;
-        if (kill.sent[session] == 0) continue;
-        last_start = kill.last_beat[session] - longint'(RECORD_BEATS - 1);
-        foreach (order_beats[session][b]) begin
-          if (order_beats[session][b] >= kill.first_beat[session] &&
-              order_beats[session][b] < last_start) begin
-            szp_tb_log::error($sformatf(
-                              "s_ord[%0d] took a beat at cycle %0d while gate cancels of %s waited (%0d to %0d)",
-                              session, order_beats[session][b], kill.describe(),
-                              kill.first_beat[session], last_start - 1));
-            break;
-          end
+        longint first = -1;
+        longint last = -1;
+        foreach (kill.sent_beats[session][n]) begin
+          if (kill.sent_late[session][n]) continue;
+          if (first < 0) first = kill.sent_beats[session][n];
+          last = kill.sent_beats[session][n];
+        end
+        if (last > first) check_window(session, first, last, kill.describe());
+      end
+    end
+    for (int session = 0; session < env.num_sessions; session++) begin
+      foreach (env.model.kill.resends[session][k]) begin
+        szp_kill_candidate candidate = env.model.kill.resends[session][k];
+        if (!candidate.sent) continue;
+        check_window(session, candidate.trigger + 1, candidate.first_beat,
+                     $sformatf("the refusal at L=%0d of handle %0d", candidate.trigger,
+                               candidate.handle));
+      end
+    end
+  endfunction
+
+  // No s_ord beat from the first cycle up to the cycle before the last, each beat reported once
+  function void check_window(int session, longint first, longint last, string what);
+    foreach (order_beats[session][b]) begin
+      if (order_beats[session][b] >= first && order_beats[session][b] < last) begin
+        if (beats_reported[session].exists(order_beats[session][b])) return;
+        beats_reported[session][order_beats[session][b]] = 1;
+        szp_tb_log::error($sformatf(
+                          "s_ord[%0d] took a beat at cycle %0d while gate cancels of %s waited (%0d to %0d)",
+                          session, order_beats[session][b], what, first, last - 1));
+        show_neighbours(session, order_beats[session][b]);
+        return;
+      end
+    end
+  endfunction
+
+  // Each s_exe stall kept for later is legal when four or more gate cancels sent again waited for
+  // a slot in that cycle or one of the two before, because the specification gives no cycle for
+  // tready to follow the count
+  task check_exec_holds();
+    int unknown_count = 0;
+    int checked = 0;
+    for (int session = 0; session < env.num_sessions; session++) begin
+      int errors = 0;
+      checked += env.exec_inputs[session].deferred.size();
+      foreach (env.exec_inputs[session].deferred[k]) begin
+        longint cycle = env.exec_inputs[session].deferred[k];
+        int most = 0;
+        bit unknown;
+        bit settled;
+        bit any_unknown = 0;
+        for (longint back = 0; back <= 2; back++) begin
+          int count = env.model.kill.resends_waiting_at(session, cycle - back, unknown, settled);
+          if (count > most) most = count;
+          any_unknown |= unknown;
+        end
+        if (most >= szp_kill_model::RESEND_EXEC_HOLD) begin
+          if (any_unknown) unknown_count++;
+          continue;
+        end
+        errors++;
+        if (errors <= 5) begin
+          szp_tb_log::error($sformatf(
+                            "s_exe[%0d] held at cycle %0d with %0d gate cancels sent again waiting for a slot",
+                            session, cycle, most));
         end
       end
+      env.exec_inputs[session].deferred.delete();
+    end
+    step($sformatf("%0d s_exe stalls checked against gate cancels sent again, %0d of them counting one dropped at L",
+                   checked, unknown_count));
+  endtask
+
+  // Print the gate cancels of every kill on a session that started near a cycle
+  function void show_neighbours(int session, longint cycle);
+    foreach (env.model.kill.events[k]) begin
+      szp_kill_event kill = env.model.kill.events[k];
+      foreach (kill.sent_beats[session][n]) begin
+        if (kill.sent_beats[session][n] < cycle - 400 || kill.sent_beats[session][n] > cycle + 400)
+          continue;
+        $display("  %s: gate cancel %0d for handle %0d in slot %0d, first beat %0d%s",
+                 kill.describe(), n + 1, kill.sent_handles[session][n], kill.sent_slots[session][n],
+                 kill.sent_beats[session][n],
+                 kill.sent_late[session][n] ? ", after the model had ruled it out" : "");
+      end
+    end
+    foreach (env.model.kill.resend_beats[session][n]) begin
+      if (env.model.kill.resend_beats[session][n] < cycle - 400 ||
+          env.model.kill.resend_beats[session][n] > cycle + 400)
+        continue;
+      $display("  gate cancel sent again for handle %0d, first beat %0d",
+               env.model.kill.resend_handles[session][n], env.model.kill.resend_beats[session][n]);
     end
   endfunction
 
@@ -306,6 +388,8 @@ virtual class szp_test_kill_base extends szp_test;
 
   task finish_kill_checks();
     wait_owed_cancels();
+    check_held();
+    check_exec_holds();
     void'(env.model.kill.missing());
     void'(env.model.kill.stranded(env.cycle));
     step($sformatf("%0d gate cancels sent again after a refusal, %0d still owed",
@@ -1470,5 +1554,119 @@ class szp_test_kill_account_burst extends szp_test_kill_base;
       end
     end
     txn = env.decided[session][seq[31:0]];
+  endtask
+endclass
+
+// The venue refuses the gate cancels of a few orders and then every gate cancel sent again for
+// them, while the kill's sweep gate cancels leave on the same session
+class szp_test_gate_cancel_refused extends szp_test_kill_base;
+  localparam int GAP = 12;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  // A report answering the order's latest cancel, from its state in the model
+  function exec_rec_t answer_of(szp_model_order order, logic [7:0] msg_type);
+    return szp_tb_records::report(msg_type, order.session, env.venues[order.session].next_seq++,
+                                  order.coid, order.account, order.instrument, order.sell,
+                                  order.handle, order.generation, 0, 0);
+  endfunction
+
+  // Wait until the model has applied a new gate cancel of the order
+  task wait_gate_cancel(szp_model_order order, longint after_slot, output bit seen);
+    longint limit = env.cycle + 3000;
+    seen = 0;
+    while (env.cycle < limit) begin
+      if (order.live && order.cancel_pending && order.cancel_slot > after_slot) begin
+        seen = 1;
+        return;
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  task run();
+    int orders = 48;
+    int victims = 1;
+    int refusals = 6;
+    int account = 3;
+    int session = env.num_sessions - 1;
+    int refused = 0;
+    int resends_before;
+    longint last;
+    bit seen;
+    szp_txn txn;
+    order_rec_t out;
+    szp_model_order targets[$];
+    longint slots[$];
+    szp_kill_event kill;
+    void'($value$plusargs("orders=%d", orders));
+    void'($value$plusargs("victims=%d", victims));
+    void'($value$plusargs("refusals=%d", refusals));
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+    for (int target = 0; target < env.num_sessions; target++) cancel_gap(target, GAP);
+
+    // Orders of the account on every session, the refused ones first on their session
+    step($sformatf("%0d orders on each of %0d sessions, %0d of them refused %0d times", orders,
+                   env.num_sessions, victims, refusals));
+    for (int index = 0; index < orders; index++) begin
+      for (int target = 0; target < env.num_sessions; target++) begin
+        place(target, index % 4 == 3 ? account + 1 : account, 1000 * target + index, 10, 1000, txn);
+        if (target == session && index % 4 != 3 && targets.size() < victims && txn != null &&
+            !txn.on_reject_port) begin
+          out = txn.out_image;
+          targets.push_back(env.model.orders[int'(out.handle)]);
+          slots.push_back(-1);
+        end
+      end
+    end
+    env.wait_quiet();
+    expect_reached(targets.size() == victims, "the orders to be refused accepted");
+    resends_before = env.model.kill.resends_sent;
+
+    // Refuse the sweep's gate cancels and every gate cancel sent again
+    kill_account(account, 1);
+    kill = last_kill();
+    if (kill == null) return;
+    step($sformatf("%s, the venue refuses the cancels of %0d orders", kill.describe(), victims));
+    for (int round = 0; round < refusals; round++) begin
+      foreach (targets[v]) begin
+        wait_gate_cancel(targets[v], slots[v], seen);
+        if (!seen) begin
+          szp_tb_log::error($sformatf("no gate cancel of handle %0d after %0d refusals",
+                                      targets[v].handle, round));
+          continue;
+        end
+        slots[v] = targets[v].cancel_slot;
+        env.send_report(session, answer_of(targets[v], EXEC_CANCEL_REJECTED));
+        refused++;
+      end
+      env.wait_cycles(20);
+      step($sformatf("round %0d of refusals, %0d in all", round + 1, refused));
+    end
+
+    // The exchange ends with the first answer that is not a refusal
+    foreach (targets[v]) begin
+      wait_gate_cancel(targets[v], slots[v], seen);
+      expect_reached(seen, "a gate cancel after the last refusal");
+      if (seen) send_exec(session, answer_of(targets[v], EXEC_CANCELLED));
+    end
+    wait_kill_done();
+    wait_owed_cancels();
+    report_kill(kill, kill.describe(), last);
+    step($sformatf("%0d refusals, %0d gate cancels sent again", refused,
+                   env.model.kill.resends_sent - resends_before));
+    expect_reached(env.model.kill.resends_sent - resends_before == refused,
+                   "one gate cancel sent again for every refusal");
+    expect_reached(refused == victims * refusals, "every planned refusal sent");
+    expect_reached(!kill.overlapped, "the sweep's gate cancels checked against their bound");
+    foreach (targets[v]) expect_reached(!targets[v].live, "the refused orders ended");
+    env.wait_cycles(200);
+    expect_reached(env.model.kill.resends_sent - resends_before == refused,
+                   "no gate cancel sent again after the exchange ended");
+    finish_kill_checks();
   endtask
 endclass
