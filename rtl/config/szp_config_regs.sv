@@ -110,6 +110,7 @@ module szp_config_regs
   logic [WORD_W-1:0] scratch;
   logic record_seen;
   logic [31:0] anomaly_count;
+  logic anomaly_seen;
   logic [INSTRUMENT_ID_W-1:0] instrument_id;
   logic [INSTRUMENT_INDEX_W-1:0] instrument_index;
   logic [1:0] instrument_op;
@@ -255,6 +256,17 @@ module szp_config_regs
     end
   end
 
+  // Register the anomaly flags first
+  // They are decided late in the ledger stage of the execution lane, so the counter and the
+  // interrupt take them one cycle later.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      anomaly_seen <= 1'b0;
+    end else begin
+      anomaly_seen <= anomaly != '0;
+    end
+  end
+
   // Plain registers
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -272,11 +284,11 @@ module szp_config_regs
       irq_kill_mask <= 1'b0;
     end else begin
       if (write_irq_status && axil.wdata[0]) irq_pending <= 1'b0;
-      if (anomaly != '0) irq_pending <= 1'b1;
+      if (anomaly_seen) irq_pending <= 1'b1;
       if (write_irq_mask) irq_mask <= axil.wdata[0];
       if (write_scratch) scratch <= axil.wdata;
       if (record_done) record_seen <= 1'b1;
-      if (anomaly != '0) anomaly_count <= anomaly_count + 32'd1;
+      if (anomaly_seen) anomaly_count <= anomaly_count + 32'd1;
       if (write_kill_global) kill_global <= axil.wdata[0];
       kill_session <= (write_kill_session ? axil.wdata[NUM_SESSIONS-1:0] : kill_session)
           | kill_disconnect;
