@@ -22,7 +22,7 @@ module szp_decision
   localparam int unsigned CARRY_ADDR_W = $clog2(CARRY_DEPTH);
   localparam int unsigned CARRY_W = STAMP_W + RECORD_W;
   localparam int unsigned COMBINATIONS = 4;
-  localparam int unsigned SOURCES = 7;
+  localparam int unsigned SOURCES = 6;
 
   localparam int unsigned REASON_CODES = int'(REASON_CAPACITY_POSITIONS) + 1;
 
@@ -56,6 +56,9 @@ module szp_decision
   logic        [          COMBINATIONS-1:0]                verdict_refused;
   reason_set_t [          COMBINATIONS-1:0]                ledger_set;
   logic        [          COMBINATIONS-1:0]                ledger_refused;
+  reason_e     [          COMBINATIONS-1:0]                lookup_reason;
+  logic        [          COMBINATIONS-1:0]                lookup_refused;
+  reason_e     [          COMBINATIONS-1:0]                ledger_lookup_reason;
   reason_e     [          COMBINATIONS-1:0]                ledger_reason;
   logic        [                       1:0]                accept_history;
   reason_e                                                 selected;
@@ -130,12 +133,12 @@ module szp_decision
 
   // Combine verdicts per accept combination at stage 9
   // Merge the reasons as code bits and find the lowest code at L, so the verdict ports see only
-  // a decode and an OR before the register.
+  // a decode and an OR before the register. The lookup verdict settles last in its stage, so it
+  // is registered as a code and decoded at L, beside the other sources' lowest code.
   always_comb begin
     for (int combination = 0; combination < COMBINATIONS; combination++) begin
       client_reason[combination] = {
         framing_q[STAGE_VERDICT],
-        lookup.ord_reason[combination],
         static_verdict.reason[combination],
         order_verdict.reason[combination],
         exposure_verdict.reason[combination],
@@ -157,17 +160,26 @@ module szp_decision
         verdict_set[combination] = client_set[combination];
         verdict_refused[combination] = client_refused[combination];
       end
+
+      // Keep the lookup verdict apart
+      lookup_reason[combination] = gate_q[STAGE_VERDICT] ? REASON_NONE
+          : lookup.ord_reason[combination];
+      lookup_refused[combination] = !gate_q[STAGE_VERDICT]
+          && lookup.ord_reason[combination] != REASON_NONE;
     end
   end
 
   always_ff @(posedge clk) begin
-    ledger_set     <= verdict_set;
-    ledger_refused <= verdict_refused;
+    ledger_set           <= verdict_set;
+    ledger_refused       <= verdict_refused | lookup_refused;
+    ledger_lookup_reason <= lookup_reason;
   end
 
   // Take the lowest code of each combination
   for (genvar combination = 0; combination < COMBINATIONS; combination++) begin : g_lowest
-    assign ledger_reason[combination] = lowest_reason(ledger_set[combination]);
+    assign ledger_reason[combination] = lowest_reason(
+        ledger_set[combination] | reason_bit(ledger_lookup_reason[combination])
+    );
   end
 
   // Select by the accepts of the two slots ahead
