@@ -215,25 +215,41 @@ module szp_exec
     /* verilator lint_off UNUSEDSIGNAL */
     order_state_t state;
     /* verilator lint_on UNUSEDSIGNAL */
+    order_half_t order[2];
+    logic written;
     logic [QTY_W-1:0] leaves;
     logic [QTY_W-1:0] leaves_filled;
+    logic [1:0][1:0] exceeds_leaves;
+    logic [1:0][1:0] done_unfilled;
+    logic [1:0][1:0] done_filled;
+    logic [1:0][QTY_W-1:0] filled_after;
 
     next[9] = track(settle(ex[8], 8, accepts), order_write, exec_write);
     next[10] = track(settle(ex[9], 9, accepts), order_write, exec_write);
     next[10].position_full = lookup.exe_position_full;
 
     // Compare the report's quantity with both terms a cycle early, on the copy that L will
-    // hold, so that no subtract or compare sits between the L register and the L outputs
-    state = derive(next[10].copy.order, next[10].copy.exec);
-    for (int t = 0; t < 2; t++) begin
-      leaves = leaves_of(next[10].copy.order.terms[t].quantity, state.filled, '0);
-      leaves_filled = leaves_of(next[10].copy.order.terms[t].quantity, state.filled,
-                                next[10].quantity);
-      next[10].exceeds_leaves[t] = next[10].quantity > leaves;
-      next[10].done_unfilled[t] = leaves == '0;
-      next[10].done_filled[t] = leaves_filled == '0;
+    // hold, so that no subtract or compare sits between the L register and the L outputs.
+    // The order row written at L arrives late, so the compares are made on the held order
+    // half and on that row alike, and the handle match picks one after them.
+    order[0] = ex[9].copy.order;
+    order[1] = order_write.row;
+    written = order_write.valid && !order_write.allocate && order_write.handle == ex[9].handle;
+    for (int v = 0; v < 2; v++) begin
+      state = derive(order[v], next[10].copy.exec);
+      for (int t = 0; t < 2; t++) begin
+        leaves = leaves_of(order[v].terms[t].quantity, state.filled, '0);
+        leaves_filled = leaves_of(order[v].terms[t].quantity, state.filled, ex[9].quantity);
+        exceeds_leaves[v][t] = ex[9].quantity > leaves;
+        done_unfilled[v][t] = leaves == '0;
+        done_filled[v][t] = leaves_filled == '0;
+      end
+      filled_after[v] = add_fill(state.filled, ex[9].quantity);
     end
-    next[10].filled_after = add_fill(state.filled, next[10].quantity);
+    next[10].exceeds_leaves = exceeds_leaves[written];
+    next[10].done_unfilled = done_unfilled[written];
+    next[10].done_filled = done_filled[written];
+    next[10].filled_after = filled_after[written];
   end
 
   // Advance the lane
