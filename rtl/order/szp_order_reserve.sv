@@ -36,10 +36,22 @@ module szp_order_reserve
     logic [NOTIONAL_W:0] change_pending;
     logic [NOTIONAL_W:0] change_fresh;
     logic [NOTIONAL_W:0] change;
+    logic increase;
+    logic increase_previous;
+    logic increase_current;
+    logic increase_pending;
+    logic increase_fresh;
     logic [NOTIONAL_W-1:0] new_notional;
     logic [NOTIONAL_W-1:0] prior;
     logic [QTY_W-1:0] prior_qty;
     logic [QTY_W-1:0] new_leaves;
+    logic [QTY_W-1:0] same_qty;
+    logic [QTY_W:0] qty_previous;
+    logic [QTY_W:0] qty_same;
+    logic [QTY_W:0] qty_current;
+    logic [QTY_W:0] qty_pending;
+    logic [QTY_W:0] qty_change;
+    logic qty_increase;
 
     rec = follow(od[7], 7, order_write, exec_write);
 
@@ -64,28 +76,66 @@ module szp_order_reserve
     same = xf[7];
     same_slot = od[7].reserve_from[0];
     new_notional = od[7].switched ? od[7].product : subtract_wide(od[7].product, filled_notional);
+
+    // Test each candidate for an increase beside the compare that picks one
+    increase_previous = is_increase(change_previous);
+    increase_current = is_increase(change_current);
+    increase_pending = is_increase(change_pending);
+    increase_fresh = is_increase(change_fresh);
+
     change = change_previous;
+    increase = increase_previous;
     prior = previous;
     prior_qty = previous_qty;
     if (od[7].switched) begin
-      change = change_fresh;
+      change   = change_fresh;
+      increase = increase_fresh;
     end else if (same_slot) begin
       prior = notional_after(od[7].same_choice, same.reserved_before, same.product_current,
                              same.product_pending);
       prior_qty = quantity_after(od[7].same_choice, same.reserved_qty_before,
                                  same.leaves_current, same.leaves_pending);
       case (od[7].same_choice)
-        AFTER_CURRENT: change = change_current;
-        AFTER_LARGER: begin
-          change = at_least(same.product_current, same.product_pending) ? change_current :
-              change_pending;
+        AFTER_CURRENT: begin
+          change   = change_current;
+          increase = increase_current;
         end
-        default: change = change_previous;
+        AFTER_LARGER: begin
+          if (at_least(same.product_current, same.product_pending)) begin
+            change   = change_current;
+            increase = increase_current;
+          end else begin
+            change   = change_pending;
+            increase = increase_pending;
+          end
+        end
+        default: begin
+          change   = change_previous;
+          increase = increase_previous;
+        end
       endcase
     end
 
     // Quantities use the cumulative fill of stage 5
     new_leaves = leaves_of(od[7].quantity, od[7].switched ? '0 : od[7].filled, '0);
+
+    // Subtract every prior quantity that the report of the slot can leave, and pick one
+    same_qty = (od[7].same_choice == AFTER_KEEP) ? same.reserved_qty_before : '0;
+    qty_previous = {1'b0, new_leaves} - {1'b0, previous_qty};
+    qty_same = {1'b0, new_leaves} - {1'b0, same_qty};
+    qty_current = {1'b0, new_leaves} - {1'b0, same.leaves_current};
+    qty_pending = {1'b0, new_leaves} - {1'b0, same.leaves_pending};
+    qty_change = qty_previous;
+    if (!od[7].switched && same_slot) begin
+      case (od[7].same_choice)
+        AFTER_CURRENT: qty_change = qty_current;
+        AFTER_LARGER: begin
+          qty_change = (same.leaves_current >= same.leaves_pending) ? qty_current : qty_pending;
+        end
+        default: qty_change = qty_same;
+      endcase
+    end
+    qty_increase = !qty_change[QTY_W] && qty_change[QTY_W-1:0] != '0;
 
     rec.risk_check = 1'b0;
     rec.reserve_delta = '0;
@@ -99,17 +149,22 @@ module szp_order_reserve
       rec.reserved_after = od[7].product;
       rec.reserved_qty_after = od[7].quantity;
     end else if (od[7].valid && od[7].is_replace) begin
-      if (!change[NOTIONAL_W] && change[NOTIONAL_W-1:0] != '0) begin
+      if (increase) begin
         rec.reserve_delta  = change[NOTIONAL_W-1:0];
         rec.reserved_after = new_notional;
       end
-      if (new_leaves > prior_qty) begin
-        rec.qty_delta = new_leaves - prior_qty;
+      if (qty_increase) begin
+        rec.qty_delta = qty_change[QTY_W-1:0];
         rec.reserved_qty_after = new_leaves;
       end
-      rec.risk_check = rec.reserve_delta != '0 || rec.qty_delta != '0;
+      rec.risk_check = increase || qty_increase;
     end
     to_stage8 = rec;
   end
+
+  // A change that is positive and not zero
+  function automatic logic is_increase(input logic [NOTIONAL_W:0] change);
+    return !change[NOTIONAL_W] && change[NOTIONAL_W-1:0] != '0;
+  endfunction
 
 endmodule
