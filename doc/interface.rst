@@ -726,7 +726,9 @@ Q) and the entry's net notional.
 An entry is allocated by the first accepted order or the first fill of its
 pair. It is freed when an execution report leaves P, OB and OS all zero. At that moment its net
 notional leaves G and restarts from zero when the pair is allocated again,
-while NET keeps its value. Orders cannot take the last 64 free entries, so a
+while NET keeps its value. A fill that finds the table full (anomaly bit 6)
+still adds its signed notional to NET, but no entry takes it, so G does not
+change. Orders cannot take the last 64 free entries, so a
 fill always finds one. An order that needs a new entry is therefore accepted
 while at most ``NUM_HANDLES`` - 65 entries are in use, so the first
 ``CAPACITY_POSITIONS`` reject comes with 65,472 pairs open in the large build
