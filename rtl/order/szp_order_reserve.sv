@@ -35,7 +35,7 @@ module szp_order_reserve
     logic [NOTIONAL_W:0] change_current;
     logic [NOTIONAL_W:0] change_pending;
     logic [NOTIONAL_W:0] change_fresh;
-    logic [NOTIONAL_W:0] change;
+    logic [NOTIONAL_W-1:0] change;
     logic increase;
     logic increase_previous;
     logic increase_current;
@@ -83,12 +83,12 @@ module szp_order_reserve
     increase_pending = is_increase(change_pending);
     increase_fresh = is_increase(change_fresh);
 
-    change = change_previous;
+    change = change_previous[NOTIONAL_W-1:0];
     increase = increase_previous;
     prior = previous;
     prior_qty = previous_qty;
     if (od[7].switched) begin
-      change   = change_fresh;
+      change   = change_fresh[NOTIONAL_W-1:0];
       increase = increase_fresh;
     end else if (same_slot) begin
       prior = notional_after(od[7].same_choice, same.reserved_before, same.product_current,
@@ -97,20 +97,20 @@ module szp_order_reserve
                                  same.leaves_current, same.leaves_pending);
       case (od[7].same_choice)
         AFTER_CURRENT: begin
-          change   = change_current;
+          change   = change_current[NOTIONAL_W-1:0];
           increase = increase_current;
         end
         AFTER_LARGER: begin
           if (at_least(same.product_current, same.product_pending)) begin
-            change   = change_current;
+            change   = change_current[NOTIONAL_W-1:0];
             increase = increase_current;
           end else begin
-            change   = change_pending;
+            change   = change_pending[NOTIONAL_W-1:0];
             increase = increase_pending;
           end
         end
         default: begin
-          change   = change_previous;
+          change   = change_previous[NOTIONAL_W-1:0];
           increase = increase_previous;
         end
       endcase
@@ -150,7 +150,7 @@ module szp_order_reserve
       rec.reserved_qty_after = od[7].quantity;
     end else if (od[7].valid && od[7].is_replace) begin
       if (increase) begin
-        rec.reserve_delta  = change[NOTIONAL_W-1:0];
+        rec.reserve_delta  = change;
         rec.reserved_after = new_notional;
       end
       if (qty_increase) begin
@@ -163,8 +163,8 @@ module szp_order_reserve
   end
 
   // A change that is positive and not zero
-  function automatic logic is_increase(input logic [NOTIONAL_W:0] change);
-    return !change[NOTIONAL_W] && change[NOTIONAL_W-1:0] != '0;
+  function automatic logic is_increase(input logic [NOTIONAL_W:0] difference);
+    return !difference[NOTIONAL_W] && difference[NOTIONAL_W-1:0] != '0;
   endfunction
 
 endmodule
