@@ -17,8 +17,9 @@ module szp_decision_chk
     input logic    send_valid,
     input logic    drop_valid,
 
-    input logic [3:0]                   ledger_refused,
-    input logic [3:0][REASON_CODES-1:1] ledger_set
+    input logic    [3:0]                   ledger_refused,
+    input logic    [3:0][REASON_CODES-1:1] ledger_set,
+    input reason_e [3:0]                   ledger_lookup_reason
 );
 
   logic [STAGE_HANDOFF:0] ord_shadow;
@@ -47,10 +48,15 @@ module szp_decision_chk
       ledger_ord_valid && !ledger_ord_accept |-> ledger_ord_reason != REASON_NONE)
   else $error("szp_decision_chk: reject without a reason");
 
-  // Check that every refusal carries a known code
+  // Check that every refusal carries a known code, in the set or as the lookup code
   for (genvar combination = 0; combination < 4; combination++) begin : g_combination
+    logic lookup_known;
+    assign lookup_known = ledger_lookup_reason[combination] != REASON_NONE
+        && int'(ledger_lookup_reason[combination]) < int'(REASON_CODES);
+
     assert property (@(posedge clk) disable iff (rst)
-        ledger_ord_valid |-> ledger_refused[combination] == (ledger_set[combination] != '0))
+        ledger_ord_valid |-> ledger_refused[combination]
+        == (ledger_set[combination] != '0 || lookup_known))
     else $error("szp_decision_chk: verdict reason outside the known codes");
   end
 
@@ -82,17 +88,18 @@ module szp_decision_chk
 endmodule
 
 bind szp_decision szp_decision_chk u_decision_chk (
-    .clk              (clk),
-    .rst              (rst),
-    .slot_ord_valid   (slot.ord_valid),
-    .slot_gate_cancel (slot.ord.flags[FLAG_GATE_CANCEL]),
-    .ledger_ord_valid (ledger.ord_valid),
-    .ledger_ord_accept(ledger.ord_accept),
-    .ledger_ord_reason(ledger.ord_reason),
-    .handoff_valid    (handoff.valid),
-    .handoff_accept   (handoff.accept),
-    .send_valid       (gate_cancel.send_valid),
-    .drop_valid       (gate_cancel.drop_valid),
-    .ledger_refused   (ledger_refused),
-    .ledger_set       (ledger_set)
+    .clk                 (clk),
+    .rst                 (rst),
+    .slot_ord_valid      (slot.ord_valid),
+    .slot_gate_cancel    (slot.ord.flags[FLAG_GATE_CANCEL]),
+    .ledger_ord_valid    (ledger.ord_valid),
+    .ledger_ord_accept   (ledger.ord_accept),
+    .ledger_ord_reason   (ledger.ord_reason),
+    .handoff_valid       (handoff.valid),
+    .handoff_accept      (handoff.accept),
+    .send_valid          (gate_cancel.send_valid),
+    .drop_valid          (gate_cancel.drop_valid),
+    .ledger_refused      (ledger_refused),
+    .ledger_set          (ledger_set),
+    .ledger_lookup_reason(ledger_lookup_reason)
 );
