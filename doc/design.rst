@@ -94,13 +94,15 @@ produces its verdict for each of the four combinations of those two accept
 bits, and at L the actual bits select one. That selection, a 4-to-1 multiplexer
 and an AND, is the only one-cycle feedback in the pipeline.
 
-``szp_decision`` merges the seven verdicts of each combination (framing,
-lookup, static, order, exposure, rate and kill) at S+9 into a set of code bits,
-one bit per reject code, and a refusal bit, and registers both. At L the two
-accept bits select a set and its refusal bit, and the lowest code in the set
-becomes the reason. A verdict port therefore meets only a decode and an OR
-before the register, and the accept at L follows a single selected bit. A
-gate cancel is judged by the order verdict alone. The checker flags a refusal
+``szp_decision`` merges six verdicts of each combination (framing, static,
+order, exposure, rate and kill) at S+9 into a set of code bits, one bit per
+reject code, and a refusal bit, and registers both. The lookup verdict settles
+last in S+9, so it is registered as it comes, and only its refusal (a code other
+than zero) is ORed into the registered refusal bit. At L the two accept bits
+select a set and its refusal bit, the lookup code is decoded into the set, and
+the lowest code in the set becomes the reason. A verdict port therefore meets
+at most a decode and an OR before the register, and the accept at L follows a
+single selected bit. A gate cancel is judged by the order verdict alone. The checker flags a refusal
 whose code is not a known reject code, because such a code would leave the set
 empty.
 
@@ -240,20 +242,33 @@ registers which report sets the reservation (the report of its own slot or one
 of the three ahead) and that report's reservation rule, because a report's
 changed bit and rule do not move after its stage 5. Stage 7 therefore starts
 from registers, and only the reservation values and products cross from the
-execution lane in that stage.
+execution lane in that stage. There every candidate change of the reservation
+is tested for an increase (positive and not zero) beside the product compare of
+the report in the same slot, and every prior quantity that the report can leave
+is subtracted from the new quantity left, so the compare selects finished
+results and only a multiplexer follows it.
 
 The execution lane compares the report's quantity with both terms at stage 9,
 on the copy that L will hold. It registers whether the fill exceeds the
 quantity left, whether each term is done with and without the fill, and the
 cumulative fill after it. At L the lane selects among these by the term in
 force after the report, so no subtract or compare lies between the L register
-and ``free_valid``, the execution write or the anomaly flags. The anomaly flags
-feed the configuration unit's anomaly counter and interrupt in the same cycle,
-which is the path of the whole-block run that left the execution lane late.
+and ``free_valid``, the execution write or the anomaly flags. The order row
+that the order lane writes at L arrives late in the cycle, so the lane makes
+these compares twice, on the held order half and on the written row, and the
+handle match with the write picks one result after the compares.
+
+The anomaly flags are decided late in L. The configuration unit registers
+whether any flag is set and counts it and raises the interrupt status one cycle
+later, so ``ANOMALY_COUNT`` and bit 0 of ``IRQ_STATUS`` follow the ledger stage
+of the report by two cycles.
 
 The units were run with ``make synth-unit-small UNIT=<module>`` (small build,
 slow corner, every port given a quarter of the period, after
-``repair_design``, before placement). Slack is in picoseconds.
+``repair_design``, before placement). Slack is in picoseconds. The before
+column is the tree without the two-way stage-9 compares of the execution lane
+and the parallel increase tests of the order lane's stage 7, and the after
+column is the tree with them.
 
 .. list-table::
    :header-rows: 1
@@ -261,34 +276,26 @@ slow corner, every port given a quarter of the period, after
    * - Unit and path
      - Before
      - After
-   * - ``szp_order_table``, execution write to ``ctx.matched``
-     - -381.9
-     - not run
-   * - ``szp_order_table``, forwarded report to the stage-7 registers
-     - -282.0
-     - not run
-   * - ``szp_order_table``, execution write to ``order_write``
-     - -130.8
-     - not run
-   * - ``szp_order_table``, failing endpoints
-     - 405
-     - not run
-   * - ``szp_exec``, L stage into ``free_valid``
-     - 16
-     - over 672 (not among the worst paths)
+   * - ``szp_order_table``, forwarded report to the stage-8 reservation registers
+     - -172.9
+     - -54.1
+   * - ``szp_order_table``, worst slack and failing endpoints
+     - -172.9, 192
+     - -54.1, 120
    * - ``szp_exec``, ``order_write`` to the stage-9 compare registers
-     - 
-     - -70.2 (4 failing endpoints)
+     - -56.3
+     - 318.8
+   * - ``szp_exec``, worst slack and failing endpoints
+     - -56.3, 3
+     - 30.6, none
 
-The before figures of ``szp_order_table`` come from a run on the tree before
-these changes. An earlier mapping of the same design gave -458 ps with 311
-failing endpoints, so the spread between mappings is about 80 ps. The
-``szp_exec`` figure before is the earlier run described above. After the
-changes ``szp_exec`` has +51.8 ps as mapped and -70.2 ps after buffering with 4
-failing endpoints, because the order lane's write at L now reaches the stage-9
-compares through the copy's snoop. A run of ``szp_order_table`` took 73
-minutes on a loaded machine and was not repeated after the changes, and the
-whole block has not been synthesized with them.
+The path left in ``szp_order_table`` starts at the products of the report in
+the same slot, runs through the 97-bit change of the reservation and its zero
+test, and ends at ``reserved_after`` and ``reserve_delta`` of stage 8. The
+worst path of ``szp_exec`` after the change starts at a stage-6 register and
+ends at a forwarded field at stage 7. It had 317.9 ps in the run before, and
+it was not changed, so the two mappings differ by about 290 ps on it. Neither
+the whole block nor the large build has been synthesized with these changes.
 
 Exposure
 --------
@@ -797,9 +804,11 @@ Timing of the verdict paths
 ---------------------------
 
 The verdicts of the positions table and the rate unit reach ``szp_decision``
-at S+9. The decision registers them after the decode and OR described under
-Forwarding and the accept selection, so a path from either unit now ends at a
-register about 0.5 ns after the decision's port. The positions table forms the
+at S+9. The decision registers the rate verdict after the decode and OR
+described under Forwarding and the accept selection, and the lookup verdict,
+which carries the positions table's, as its code behind a 16-bit OR for the
+refusal bit, so a path from either unit ends at a register soon after the
+decision's port. The positions table forms the
 removal of a freed pair one cycle before the write, from the tracked location
 of the record at L+1, and registers it, so the free stage no longer starts a
 path into the verdict. It also forms the room left for the order lane from the
