@@ -733,6 +733,15 @@ class szp_kill_model;
           candidate = item;
         end
       end
+      // A sweep passes over an order whose cancel is pending, so an order that had one at an
+      // earlier kill's boundary goes first to a later kill that found it with none
+      foreach (candidates[out.handle][k]) begin
+        szp_kill_candidate item = candidates[out.handle][k];
+        if (item.generation == out.generation && owed(item) && candidate == null &&
+            !item.resend && item.kill.last_handle[session] < int'(out.handle)) begin
+          candidate = item;
+        end
+      end
       foreach (candidates[out.handle][k]) begin
         szp_kill_candidate item = candidates[out.handle][k];
         if (item.generation == out.generation && !item.sent && !item.closed && candidate == null &&
