@@ -5,7 +5,8 @@ The plan was reviewed before any RTL was written by reviewers who had no part
 in it. They worked concrete cases through it and reported the faults below,
 each with the case that fails. A second review of the revised plan added the
 cases marked R, and a review of the changes to the kill, audit and lookup units
-made after the first release added the cases marked K. The table gives the fix, or the reason for none, and the test
+made after the first release added the cases marked K, and a review of the
+tree with the kill, coverage, proof and layout work added the cases marked C. The table gives the fix, or the reason for none, and the test
 or run that covers the case. Tests named here are in ``dv/tests.list`` and run
 in ``make test``. Where a row says a test is not written, nothing covers the
 case yet.
@@ -143,4 +144,54 @@ case yet.
      - Keys chosen against the hash steered COID removals onto one slot RAM while inserts kept writing it, and the queue of parked removals could overflow.
      - major
      - A budget counts parked removals, inserts planned at S+10 to S+12 and the announced chain move. Inserts go to the stash, chain steps wait and, past the stash, a new COID is refused for capacity while the budget is full. The queue holds eight.
-     - ``lookup_collide_small`` (a known issue: its keys never fill the budget), ``lookup_random``, ``lookup_full_rate_large``
+     - ``lookup_collide_small`` (its keys fill the budget, reach the stash and meet allowed ``CAPACITY_COID`` refusals), ``coid_collide``, ``lookup_random``, ``lookup_full_rate_large``
+   * - C-1
+     - ``.ci/run`` pinned to two cores took 119 minutes, because every testbench was built twice (once with coverage) as one C++ file, and every mutant rebuilt its whole testbench and ran its test to the end.
+     - major
+     - One build with assertions and coverage serves ``make test`` and ``make coverage``, Verilator's C++ is split into files that compile side by side and that ccache reuses, and a mutant run stops at its first failing check. The two-core time has not yet been measured to the end.
+     - ``.ci/run`` (stage times in the README)
+   * - C-2
+     - ``random_kill_live`` stopped sending the gate cancels of session kill #18 for 884 cycles. Its sweep found about 500 orders whose gate cancels of an earlier kill the venue had not answered, and each took a slot and a credit until L dropped it.
+     - critical
+     - The ownership summary tracks cancel pending, and the sweep passes over an order that has one. A refusal of that cancel under the kill sends a gate cancel after the refused cancel.
+     - ``kill_unit_pending``, ``random_kill_live``, ``random_kill_live_large``
+   * - C-3
+     - In ``random_kill_live_large`` the testbench saw ``s_ord[1]`` take a beat at cycle 88512 while it counted gate cancels of an account kill as waiting. The RTL and its checker agreed that bit 8+s was low. The testbench held ``s_ord`` per kill, while a kill's gate cancels can come from two sweeps with the bit low between them, and the RTL did not count the cycle right after a refusing report's L.
+     - major
+     - The specification states to the cycle when bit 8+s reads 1 (Waiting bits and the hold of s_ord). The RTL counts a gate cancel after a refused cancel from the cycle after the report's L, and the testbench checks the hold per sweep.
+     - ``random_kill_live_large``, ``kill_live_venue``, ``kill_global``, ``random_kill_mix``
+   * - C-4
+     - A venue that refuses a gate cancel, or the same order's cancel again and again, could keep a session sending gate cancels after refused cancels ahead of the sweep's.
+     - major
+     - Each refusal under a kill sends one gate cancel, and after eight gate cancels after refused cancels in a row a waiting sweep match takes the next slot. Both bounds count them.
+     - ``kill_unit_refusals``, ``gate_cancel_refused``, ``gate_cancel_refused_many``, ``gate_cancel_refused_large``
+   * - C-5
+     - The large build ran out of memory in one Yosys process after 40 minutes, and no report said which units hold the small build's 990,267 cells and 4,324 macros.
+     - major
+     - ``make synth`` elaborates each build once and synthesizes and times each unit in its own process with a memory cap, printing cells, macros and area per unit, and ``make ram-tables`` lists every table with its tiles.
+     - ``make synth`` (not every unit finished in this release), ``make ram-tables``
+   * - C-6
+     - ``make coverage`` was out of CI because three cover points were never hit.
+     - major
+     - A cover point that no test hits yet is listed by name with its reason and printed as a known miss. Any other miss fails.
+     - ``make coverage``
+   * - C-7
+     - The exposure forwarding proof is bounded at 15 cycles and reaches one active slot ahead of L.
+     - major
+     - No fix yet. An induction with invariants that tie the pipeline to a serial ledger did not finish its step.
+     - ``exposure_forwarding`` (bounded), ``szp_exposure_proof_chk`` in every top-level test
+   * - C-8
+     - The refused-cancel candidate passed from the execution lane to the kill unit on flat ports.
+     - minor
+     - It passes through ``szp_recancel_if`` with its modports.
+     - ``order_tiny``, ``order_gate_tiny``, ``kill_cancel_refused``, ``make lint``
+   * - C-9
+     - ``eviction_lookup`` was taken out of the suite without a record of what it found.
+     - minor
+     - It passes on the current tree at four seeds and on the tree where it was added, and it is back in the suite. It does not look up an instrument while a chain moves it, so that corner case is still not hit.
+     - ``eviction_lookup``
+   * - C-10
+     - The positions table queues up to four waiting removals with no budget, so pairs closed at full rate with keys chosen against the hash could overflow it and lose a removal. Found by reading the RTL.
+     - major
+     - No fix yet.
+     - Not written

@@ -1,0 +1,238 @@
+Suizhou-PTR verification
+========================
+
+The block is verified at two levels. Unit testbenches in ``dv/unit/`` drive
+one unit against a model of its own interface, and the class-based top-level
+testbench in ``dv/tb/`` drives ``szp_gate`` in both shipped builds against the
+transaction-level reference model in ``dv/model/``. The model and the
+top-level tests are written from the interface specification alone. Every
+expected decision, reject reason, forwarded record, gate cancel, audit record,
+counter and ledger value comes from the model, never from the design.
+
+Testbench and reference model
+-----------------------------
+
+The top-level testbench has a client model per session, a venue model per
+session that acknowledges, fills, cancels and refuses, a reference price
+source, an AXI4-Lite driver and monitors on every output stream. The
+reference model keeps the ledgers, the limits with their two versions and
+epochs, the order table, the kill state and the slot rule, and it applies the
+records of each slot in the serialization order that the specification
+gives. The scoreboard checks every record on ``m_ord``, ``m_rsp`` and
+``m_aud`` field by field and in order, and at the end of every test it reads
+the ledgers and the per-account counters back through AXI4-Lite and compares
+them with the model.
+
+Monitors measure the latency of every decision (a test prints
+``LATENCY min=.. max=..`` and the runner fails any figure other than 20 and
+20), the backpressure on every input, the commit and kill boundaries and the
+time of every gate cancel. The model flags every order of a killed target that
+is still live at quiescence with no gate cancel sent.
+
+Where the specification leaves an outcome free, the model computes every
+allowed outcome and follows the one that the design took. The free outcomes
+are a reference price or instrument command that meets an order in flight, an
+instrument command between its ``INSTR_CMD`` write and the first status read
+that is not busy, a ``CAPACITY_COID`` reject under the conditions of the Hash
+tables section, and the slot of a gate cancel.
+
+Test lists
+----------
+
+``dv/tests.list`` holds every test of ``make test`` and ``dv/tests_long.list``
+the runs that are too long for CI (``make test-long``). Each line gives the
+test's name, build, top module, file list, plusargs, time limit and status. A
+test with the status ``known-issue`` is run and reported with its reason but
+does not fail the target, and the README lists it. A test that passes must
+end with the line ``TEST PASSED <name>`` and print no error or failed
+assertion, and its latency figures must all be 20 and 20.
+
+Tests that share a testbench and a file list share one binary. The runner
+builds each binary once with assertions on and with Verilator's line, branch
+and user coverage, splits its C++ so that the files compile side by side at
+``-O1``, and starts a binary's tests as soon as it is linked, the longest time
+limit first. Each test writes its coverage file into its run folder, and
+``make coverage`` merges what the last ``make test`` left, so one build and one
+run serve both targets. The results of a run are in
+``build/tests/results.tsv``.
+
+The top-level testbench is built for one build at a time with ``JOBS`` compile
+jobs, because one generated file of the kill sweep's match logic needs over
+4 GB to compile. The unit testbenches are built beside it, ``JOBS``/2 at a time
+with two jobs each. ``.ci/run`` caches the compiled objects with ccache, so a
+mutant that changes one line recompiles only the files that the line touches.
+Note that a mutant that changes a declaration changes the model's header, so
+every file of that testbench is compiled again.
+
+Coverage
+--------
+
+``make coverage`` reports the RTL's line and branch coverage per build and per
+unit and fails below 90 % of the lines or of the branches in a build, on a
+missing figure, and on a cover point of ``rtl/sva/szp_cover_*.sv`` that no
+test hits. A cover point that no test hits yet can be listed by name with its
+reason in ``dv/coverage_exclusions.txt``. It is then printed as a known miss
+and does not fail the target, and the README lists it. A listed point that a
+run hits is printed too, so that the list can shrink. Exclusions of RTL lines
+are listed in the same file with their reasons.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds the one-line RTL faults, drawn once with ``shuf``
+across the units by ``scripts/mutants.py draw``. Each row gives the unit, the
+file and line, whether the line is control or data logic, the operator, the
+old and new text and the test that must catch it. These are deliberate test
+bugs: ``make mutants`` applies each to a copy of the tree, builds that test's
+testbench with the flags of ``make test`` and runs the test. A run stops at
+its first failing check, and only a failing check of the test counts as a
+kill. A build error or a wall-clock time-out is no kill, and the testbench's
+cycle watchdog is one. A row whose line text has moved is relocated to the
+same text, a row whose text is gone leaves the table, and later draws only
+add rows. The survivors that are waived are listed with their reasons in
+``dv/mutants_waived.tsv``, and ``make formal`` proves each of them equivalent.
+
+Gate cancels in the testbench
+-----------------------------
+
+The specification leaves the slot of each gate cancel free. The testbench
+places each gate cancel in the slot that its audit record names and accepts
+that slot only if it belongs to the gate cancel's session, carries no order
+record, comes after the sweep starts and after the session's previous gate
+cancel, and has its L before the first beat on ``m_ord``. The first beat must
+meet the bound of the Order and timing section of the specification, in which
+gate cancels sent again after refused cancels are counted. While a gate
+cancel's audit record is still outstanding, the testbench treats an empty
+``m_aud`` as proof that no earlier gate cancel is to come only from 32 cycles
+after the L in question, because the specification gives no cycle for the
+audit FIFO write.
+
+The hold of ``s_ord`` is checked against the section Waiting bits and the hold
+of s_ord of the specification: per sweep, and for a gate cancel sent again
+from the cycle after the refusing report's L. Two allowances are the
+testbench's own, because it does not yet model every cycle that the text
+gives:
+
+* after a gate cancel dropped at L, whose slot and L leave no trace at the
+  ports, ``s_ord`` may stay held for ``SESSION_CANCEL_GAP`` + 40 cycles,
+* ``s_exe_tready`` may follow the count of waiting gate cancels sent again by
+  up to two cycles.
+
+Records open at a reset are not checked in ``reset_mid_traffic``,
+``reset_mid_traffic_large`` and ``kill_reset_large`` (plusarg
+``+audit_lost_at_reset``). The audit record of a commit is checked against the
+looser rule that no record after a commit comes from a slot whose L is before
+Tc.
+
+The kill tests written before the model placed gate cancels in their slots
+(``kill_global``, ``kill_account``, the mass cancel tests and others) hold the
+venue back while gate cancels leave, and the mass cancel tests have the venue
+refuse no cancels. The venue answers and refuses during kills in
+``kill_live_venue``, ``kill_account_live``, ``random_kill_live``, their large
+versions, ``kill_cancel_refused``, ``gate_cancel_replace_race``,
+``gate_cancel_refused`` and ``random_kill_mix``.
+
+Hash-table tests
+----------------
+
+The Hash tables section of the specification gives the hash functions, so
+tests can choose keys against them. ``coid_capacity`` fills the two buckets of
+one COID key to reach a ``CAPACITY_COID`` reject, ``coid_collide`` churns COIDs
+that meet on one slot RAM of the COID table, and ``positions_full_fill`` takes
+the entries that orders leave free with unattributed fills and then sends
+fills that find the positions table full. ``positions_full_fill`` avoids pairs
+whose row is shared by eight other entries, because the model does not follow
+that free outcome. Under busy traffic the condition under which
+``CAPACITY_COID`` is allowed is often true, so the check of that reject is weak
+there.
+
+``eviction_lookup`` names every instrument while it is inserted into a loaded
+table. It passes, but it does not look up an instrument while an eviction
+chain moves it, so the cover point of that corner case is not hit by it.
+
+Synthesis and layout
+--------------------
+
+``make synth`` elaborates each build once in Yosys, writes every top-level
+unit to its own file and synthesizes and times each unit in its own process
+with a memory cap, at full size with the RAM macro view and the ASAP7 slow
+corner. Each unit is timed at 2,560 ps with every port given a quarter of the
+period, as mapped and after OpenROAD's buffering before placement. It prints
+cells, macros and area per unit, the worst slack and failing endpoints, the
+worst slack of each kind of macro pin, and a check that the budgets of the two
+ends of every connection between units add up to no more than one period.
+``make ram-tables`` lists every table with its depth, width, ports, macro and
+tile count (the RAMs section of the design description).
+
+The layout flow runs unit by unit, because the whole block maps to about
+975,000 cells in the small build. One run is held to about 20,000 cells, so
+that it fits in two cores and 7 GB, and a unit runs at the small build's sizes
+where it fits and at reduced sizes where it does not. Every unit runs from
+``syn/config.mk`` and ``syn/szp_pnr.sdc``, and ``PNR_UNITS`` lists the units
+that have a size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters of the layout run
+     - Cells as synthesized by the flow
+     - Reason
+   * - ``szp_framer``
+     - as instantiated
+     - 2,067
+     - no table
+   * - ``szp_decision``
+     - as instantiated
+     - 5,137
+     - no table
+   * - ``szp_issue``
+     - one session
+     - 5,579
+     - the small build's session count
+   * - ``szp_egress``
+     - as instantiated
+     - 28,680
+     - it has no size parameter, so it stays above 20,000 cells
+   * - ``szp_kill_sweep``
+     - one session, 16 accounts, 1,024 handles
+     - not synthesized
+     - the small build's sizes give about 56,000 cells, and these keep the 16
+       banks of 32 handles and shorten the walk to two rows
+   * - ``szp_rate``
+     - one session, 256 accounts
+     - 19,176
+     - the small build's sizes fit
+   * - ``szp_audit``
+     - none
+     - 52,135 at 256 accounts and 60,470 at 16
+     - the audit FIFO, commit queue and carry memory do not scale with the
+       account count
+   * - ``szp_static``
+     - none
+     - 46,655 at 4,096 instruments
+     - the 96-bit notional product and the collar products do not scale with
+       the instrument count
+
+The lookup, order table, exposure engine, configuration unit and execution
+lane have no layout size yet.
+
+The SDC measures every port delay from the clock at one of the unit's own
+registers (``-reference_pin``), because a neighbouring unit's registers hang on
+the same clock tree and see the same latency, not the ideal edge. Each input
+and output gets a quarter of the period as maximum delay. The minimum input
+delay is 100 ps and the minimum output delay is -100 ps. Note that one
+register is the reference, so the spread of the unit's own clock tree falls on
+its port paths. Hold repair after clock tree synthesis and global route may
+add buffers up to 40 % of the instances (``syn/szp_pnr_hold.tcl``), because
+the decision's wide registered outputs take about 1,700 hold buffers, past the
+flow's own limit of 20 %.
+
+``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
+Verilog with the platform's cell models, from unknown values through reset,
+and checks that every valid, ready and flag output is known for 32 cycles
+after reset. The netlist then runs beside the unit's RTL as Yosys elaborates
+it before mapping, on the same random inputs for ``GATE_CYCLES`` cycles (4,000
+by default) with a reset halfway, and every output bit that the RTL knows must
+match in every cycle. A copy of the decision's netlist with three AND2 cells
+turned into OR2 cells failed this check with 239 mismatches in 400 cycles.
