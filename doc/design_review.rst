@@ -69,7 +69,7 @@ case yet.
      - A kill's 1,000 cancels on one session need 6,000 cycles of ``m_ord`` and cannot all leave within the target.
      - critical
      - None for one session, which is arithmetic. Listed as a known issue.
-     - ``mass_cancel_spread`` (last gate cancel at Tk+1,670), ``mass_cancel_single`` and ``mass_cancel_single_large`` (Tk+6,056 and Tk+6,170, a known issue)
+     - ``mass_cancel_spread`` (last beat of the last gate cancel at Tk+1,675), ``mass_cancel_single`` and ``mass_cancel_single_large`` (Tk+6,061 and Tk+6,175, a known issue)
    * - DR-11
      - At full load a slot can produce up to ten audit records in six cycles against one per cycle.
      - major
@@ -84,7 +84,7 @@ case yet.
      - The account-instrument table filled at about 45% load while every open order on a distinct pair is legal.
      - major
      - Cuckoo table with twice as many slots as open orders, with a free list of ledger rows.
-     - ``positions_capacity`` (8,128 pairs, small build), ``lookup_capacity_pairs_large`` (65,472 pairs and 64 fills, unit level). The top-level large run ``table_capacity`` meets ``CAPACITY_COID`` first, a known issue.
+     - ``positions_capacity`` (8,128 pairs, small build), ``lookup_capacity_pairs_large`` (65,472 pairs and 64 fills, unit level). The top-level large run ``table_capacity`` holds 65,536 live orders and 65,472 positions entries with no ``CAPACITY_COID``.
    * - DR-14
      - An entry untouched for 2^31 commits compared the wrong way against a 32-bit epoch tag.
      - minor
