@@ -172,10 +172,39 @@ that loses, repeats or misplaces a delta of a record ahead gives a different
 value. The gross, the positions ledger and the verdicts are not part of the
 proof.
 
-The task ``order_half`` of ``formal/szp_exposure.sby`` is a k-induction of
-depth 2 for the reservations alone, and it is not part of ``make formal``
-because its induction step does not finish. Its invariants tie every pipeline
-register that the reserved notional passes to the serial ledger:
+The order half (``exposure_order``, the first two points for the reservation
+row) and the execution half (``exposure_exec``, the released and net
+notional) are separate tasks of ``formal/szp_exposure.sby``, so that they run
+side by side and each solver holds only its own cone. Both are bounded to 16
+cycles with ``bitwuzla``. The ledger's sweep of two rows ends in the third
+cycle, so the first active slot enters in cycle 3 and reaches L in cycle 13.
+In cycle 15, the last of the bound, the record at L therefore has two active
+slots directly ahead of it, and the solver can choose every accept of those
+two slots, so the bound covers:
+
+* the report of the same slot and the orders and reports of the two slots
+  ahead on either account, in every order of the two sessions,
+* the four accept combinations of the two slots ahead and the one-cycle
+  accept selection at L,
+* the variant sums at stage 9 for the slot one ahead and the write at L of the
+  slot two ahead taken at stage 8,
+* a release variant chosen by either accept.
+
+It does not cover the whole forwarding window. A record at L in cycle T reads
+its rows at stage 4 in cycle T-6, takes the writes made at L from cycle T-7 to
+T-1 from the forwarding registers and sees the write made at L in cycle T-8
+through the write-back register and the RAM. A full window of active records
+ahead of it therefore needs T = 21, a bound of 22 cycles. A run of the order
+half to 22 cycles spent 27 s in cycle 13, 70 s in cycle 14 and over a minute in
+cycle 15, each at about a quarter of a core on the loaded machine, and the time
+per cycle kept growing, so a bound of 22 does not fit in ``make formal``. The
+forwarding from three to seven slots ahead and the path through the RAM are
+checked in simulation by ``szp_exposure_proof_chk`` only.
+
+The task ``order_half`` is a k-induction of depth 2 for the reservations
+alone, and it is not part of ``make formal`` because its induction step does
+not finish. Its invariants tie every pipeline register that the reserved
+notional passes to the serial ledger:
 
 * the harness records agree with the unit's slots (active bit, account, the
   order's delta from stage 9) and with the two accept registers,
@@ -192,9 +221,12 @@ register that the reserved notional passes to the serial ledger:
   ledger plus that slot's reservation, where accepted, and this order's.
 
 Its base case passes, but the induction step ran for 16 minutes with
-``bitwuzla`` on a loaded machine without finishing, until the run's 30-minute
-limit stopped it, and a single-step induction on the same model did not finish
-within 10 minutes either. It is therefore no result.
+``bitwuzla`` without finishing, and a single-step induction on the same model
+did not finish within 10 minutes either. The same invariants were also tried
+as lemmas in the bounded run of the order half, where each cycle is checked
+with the invariants of the cycles before it. That was no faster (22 s in
+cycle 13 and over a minute in cycle 14), and it was dropped. The induction is
+therefore no result.
 
 Epochs
 ~~~~~~
@@ -222,6 +254,36 @@ versions. The ``stamp`` task states that:
 
 The ``reads`` task adds that every read of the followed entry returns the
 version of the reader's epoch, and that this version has not been replaced.
+It is bounded to 20 cycles with ``bitwuzla``. A record's reads end at most 7
+cycles after its completion: its slot comes within 2 cycles, the instrument
+read 3 cycles after the slot and the data 2 cycles after each read. The
+tables' sweep ends in the third cycle and a commit can be written from the
+first cycles after reset, so its boundary falls near cycle 10, and records
+completing on either side of it, the sixth beat included, have their reads
+within the bound. A staging write can land before the first commit, so the
+bound also reaches reads that choose between a staged version and the one
+before it.
+
+The bound does not reach a staging write that is started between a commit
+and its boundary. Such a write lands only from Tc+40, as the ``stamp`` task
+proves without a bound, so no read after it is within 20 cycles. A bound
+needs over 45 cycles to reach the reads just after such a write, and about 60
+to reach a read of the new version after the next commit, while the 20-cycle
+run already takes several minutes. The argument for that case is that the last read of a record
+of the old epoch comes at the latest at Tc+15 (completion before Tc+8, slot
+by Tc+10, instrument read by Tc+13, data by Tc+15), well before Tc+40, and
+that the version written carries the tag after the last commit. The first part
+is not proven, and ``szp_epoch_proof_chk`` checks the reads of that case in
+simulation.
+
+The task ``reads_induction`` is a k-induction of depth 8 with ``yices`` for
+the reads, with invariants that tie the followed entry's two RAM rows to the
+two versions, the staging write in flight to its target and chosen version,
+the epoch counters to the commits still pending, and every reader in flight to
+an epoch whose version is still stored. Its base case passes in about 3
+minutes, but its induction step was still running after 20 minutes, at an
+unrolling of five cycles, and was stopped. It is not part of ``make formal``
+and is no result.
 
 Egress queue
 ~~~~~~~~~~~~
@@ -352,6 +414,13 @@ with one planted fault:
        it
      - ``egress_cancel`` fails on "beat not from the head of the queue in
        order"
+The exposure proof was shown to fail on a copy of the tree in which the order
+lane's select of the slot two ahead at stage 8 takes the match bit of the slot
+three ahead (``ahead(stage_q[DELTA_STAGE].ord_match, 3)`` in the
+``szp_exposure_order_math`` instance). ``exposure_order`` fails in cycle 15, a
+counterexample 16 cycles deep, on the written reserved notional. Cycle 14
+passes, so the earlier bound of 15 cycles would not have caught this fault.
+
 Waived mutants
 ~~~~~~~~~~~~~~
 
@@ -376,27 +445,25 @@ part of the proof.
 Limits
 ------
 
-The exposure proof is bounded to 15 cycles. The ledger's sweep ends in the
-third cycle, so the first active slot reaches L in cycle 13, and the bound
-reaches records at L with one active slot ahead. That covers the report of the
-same slot, the slot one ahead in both outcomes and the one-cycle accept
-selection, but not the four accept combinations of the two slots ahead, the
-forwarding from three to ten slots ahead or a row written before the read.
-A full pipeline of active slots on both sessions ahead of L needs a bound of
-about 24 cycles, and a run to 26 cycles with ``bitwuzla`` spent over three
-minutes in cycle 14 alone, so no such bound is within reach. The induction of
-the reservations (``order_half``) does not finish, as described above, and no
-induction of the released and net notional has finished. Those distances are
-therefore checked in simulation by ``szp_exposure_proof_chk`` only. The gross,
-the positions ledger and the verdicts are not proven, and the fill multiplier
-is replaced in the proof.
+The exposure proof is bounded to 16 cycles, which reaches records at L with
+two active slots ahead in all four accept combinations, but not the forwarding
+from three to seven slots ahead or a row written to the RAM before the read. A
+bound of 22 cycles would reach those, and it does not fit in ``make formal``.
+The inductions of the reservations (``order_half``) and of the released and
+net notional do not finish. The longer distances are therefore checked in
+simulation by ``szp_exposure_proof_chk`` only. Because every run starts from
+reset, no reserved or released notional in the proof grows past the sum of a
+few 96-bit deltas, so the top bits of the 104-bit ledger are reached only by a
+negative net notional, and the wrap of the ledger is not reached. The gross,
+the positions ledger (the account and instrument pairs) and the verdicts are
+not proven, and the fill multiplier is replaced in the proof.
 
 The epoch stamp, the staging hold and the staging tag are proven unbounded,
 but the reads are bounded to 20 cycles. That reaches commits in every cycle of
-the first records' beats, the fourth beat included, and those records' reads,
-but not a staging write that lands after its hold and the reads that follow
-it. The epoch registers are not written in either proof, and the tick check is
-replaced.
+the first records' beats, the last beat included, and those records' reads,
+but not a staging write that is started between a commit and its boundary,
+which lands only after its hold, and the reads that follow it. The epoch
+registers are not written in either proof, and the tick check is replaced.
 
 The egress queue is proven with ``DEPTH`` 3 only. The induction with
 ``DEPTH`` 6 did not finish within 15 minutes.

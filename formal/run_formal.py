@@ -19,7 +19,8 @@ SMALL_PARAMETERS = "-GNUM_SESSIONS=1 -GNUM_ACCOUNTS=256 -GNUM_INSTRUMENTS=4096 -
 
 # SymbiYosys proofs: name, .sby file, task, time limit in seconds
 PROOFS = [
-    ("exposure_forwarding", "szp_exposure.sby", "bmc", 900),
+    ("exposure_order", "szp_exposure.sby", "order", 900),
+    ("exposure_exec", "szp_exposure.sby", "exec", 900),
     ("epoch_reads", "szp_config_epoch.sby", "reads", 900),
     ("epoch_stamp", "szp_config_epoch.sby", "stamp", 300),
     ("fifo_flop_4", "szp_fifo.sby", "flop_4", 300),

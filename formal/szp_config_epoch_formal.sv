@@ -476,6 +476,132 @@ module szp_config_epoch_formal
     end
   end
 
+`ifdef READ_INVARIANTS
+  // Invariants for an induction of the reads
+  if (CHECK_READS) begin : g_read_invariants
+    // Leave out the wrap of the 64-bit epoch, which no run of the gate reaches
+    always_comb begin
+      if (committed_count == '1) assume (!(awvalid && awaddr == REG_COMMIT));
+    end
+
+    logic newest_version;
+    logic table_busy;
+    logic [1:0] sweep_index;
+    logic [1:0][EPOCH_W-1:0] row_tag;
+    logic [1:0][LIMIT_ENTRY_W-1:0] row_data;
+    logic [EPOCH_W-1:0] pending_commits;
+
+    // Follow the version that holds the newest data
+    always_ff @(posedge clk) begin
+      if (rst) newest_version <= 1'b0;
+      else if (landed_tracked) newest_version <= u_config.access_version;
+    end
+
+    // Rows of the followed entry as the table stores them
+    for (genvar v = 0; v < 2; v++) begin : g_version
+      always_comb begin
+        row_tag[v] = '0;
+        row_data[v] = '0;
+        case (tracked_table)
+          TABLE_ACCOUNT: {row_tag[v], row_data[v][STORED_W[0]-1:0]}
+              = u_config.u_account.g_version[v].u_ram.g_array.mem[tracked_index];
+          TABLE_INSTRUMENT: {row_tag[v], row_data[v][STORED_W[1]-1:0]}
+              = u_config.u_instrument.g_version[v].u_ram.g_array.mem[tracked_index];
+          TABLE_SESSION: {row_tag[v], row_data[v][STORED_W[2]-1:0]}
+              = u_config.u_session.g_version[v].u_ram.g_array.mem[tracked_index];
+          default: {row_tag[v], row_data[v][STORED_W[3]-1:0]}
+              = u_config.u_global.g_version[v].u_ram.g_array.mem[tracked_index];
+        endcase
+      end
+    end
+
+    always_comb begin
+      case (tracked_table)
+        TABLE_ACCOUNT: begin
+          table_busy = u_config.u_account.init_busy;
+          sweep_index = 2'(u_config.u_account.sweep_index);
+        end
+        TABLE_INSTRUMENT: begin
+          table_busy = u_config.u_instrument.init_busy;
+          sweep_index = 2'(u_config.u_instrument.sweep_index);
+        end
+        TABLE_SESSION: begin
+          table_busy = u_config.u_session.init_busy;
+          sweep_index = 2'(u_config.u_session.sweep_index);
+        end
+        default: begin
+          table_busy = u_config.u_global.init_busy;
+          sweep_index = 2'(u_config.u_global.sweep_index);
+        end
+      endcase
+      pending_commits = '0;
+      for (int i = 0; i < int'(COMMIT_DELAY) - 1; i++) begin
+        pending_commits = pending_commits + EPOCH_W'(commit_delay[i]);
+      end
+    end
+
+    always_comb begin
+      if (started && !rst) begin
+        // Epochs move in order and commits wait their boundary
+        assert (committed_count == epoch_in_force + pending_commits);
+        for (int i = 0; i < int'(COMMIT_DELAY) - 1; i++) begin
+          if (commit_delay[i]) assert (commit_seen && 32'(since_commit) <= i + 1);
+        end
+
+        // Both versions, newest first
+        assert ((newest_data & ~stored_mask) == '0 && (older_data & ~stored_mask) == '0);
+        assert (newest_tag <= committed_count + 1'b1);
+        assert (older_tag <= epoch_in_force);
+        if (newest_tag == '0) begin
+          assert (older_tag == '0 && newest_data == '0 && older_data == '0);
+          assert (!newest_version);
+        end else begin
+          assert (older_tag < newest_tag);
+        end
+
+        // The table holds exactly these two versions once swept
+        if (table_busy) begin
+          assert (newest_tag == '0);
+          if (tracked_index < sweep_index) assert (row_tag == '0 && row_data == '0);
+        end else begin
+          assert (row_tag[newest_version] == newest_tag && row_data[newest_version] == newest_data);
+          assert (row_tag[!newest_version] == older_tag && row_data[!newest_version] == older_data);
+        end
+
+        // A staging write in flight keeps its target and the version it chose
+        if (stage_writing) begin
+          assert (stage_table == u_config.stage_table[TABLE_SEL_W-1:0]);
+          assert (stage_index == u_config.stage_index[0]);
+          assert (stage_data == u_config.stage_entry);
+        end
+        if (u_config.u_stage.writing && u_config.u_stage.state == STAGE_STORE
+            && stage_table == tracked_table && stage_index == tracked_index) begin
+          assert (u_config.u_stage.target_version
+                  == ((newest_tag == committed_count + 1'b1) ? newest_version : !newest_version));
+        end
+
+        // Every reader in flight carries an epoch whose version is still stored
+        for (int s = 0; s < int'(NUM_SESSIONS); s++) begin
+          if (waiting[s]) begin
+            assert (waiting_epoch[s] >= older_tag && waiting_epoch[s] <= epoch_in_force);
+            if (!commit_seen || 32'(since_commit) >= COMMIT_DELAY + 3) begin
+              assert (waiting_epoch[s] == epoch_in_force);
+            end
+          end
+        end
+        for (int i = 0; i < int'(INSTRUMENT_READ_DELAY); i++) begin
+          if (instrument_pending[i]) begin
+            assert (instrument_epoch[i] >= older_tag && instrument_epoch[i] <= epoch_in_force);
+            if (!commit_seen || 32'(since_commit) >= COMMIT_DELAY + 6) begin
+              assert (instrument_epoch[i] == epoch_in_force);
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_tracker
     always_comb begin
       if (started && !rst) begin

@@ -1,10 +1,13 @@
 [tasks]
-bmc
+order
+exec
 order_half
 
 [options]
-bmc: mode bmc
-bmc: depth 15
+order: mode bmc
+order: depth 16
+exec: mode bmc
+exec: depth 16
 order_half: mode prove
 order_half: depth 2
 
@@ -12,9 +15,19 @@ order_half: depth 2
 smtbmc bitwuzla
 
 [script]
-bmc: read_slang -D SYNTHESIS -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
-order_half: read_slang -D SYNTHESIS -D ORDER_HALF -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
-prep -top szp_exposure_formal
+order: read_slang -D SYNTHESIS -D ORDER_HALF -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
+exec: read_slang -D SYNTHESIS -D EXEC_HALF -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
+order_half: read_slang -D SYNTHESIS -D ORDER_HALF -D ORDER_INDUCTION -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
+hierarchy -check -top szp_exposure_formal
+proc
+future
+opt_expr -keepdc
+opt_clean
+opt -noff -keepdc
+wreduce -keepdc
+opt_clean
+memory_collect
+opt -noff -keepdc -fast
 
 [files]
 ../rtl/pkg/szp_pkg.sv

@@ -305,15 +305,15 @@ module szp_exposure_formal
   // Properties: what L writes is the ledger before it plus this record's own delta
   always_comb begin
     if (started && !rst) begin
+`ifndef EXEC_HALF
       assert (dut.ledger_event.order_account == order_write);
       if (order_write) begin
         assert (dut.u_ledger.account_order_index == order_account);
         assert (dut.ledger_event.account_order == order_expected);
       end
-`ifndef ORDER_HALF
-      assert (dut.ledger_event.exec_account == exec_write);
 `endif
 `ifndef ORDER_HALF
+      assert (dut.ledger_event.exec_account == exec_write);
       if (exec_write) begin
         assert (dut.u_ledger.account_exec_index == exec_account);
         assert (dut.ledger_event.account_exec.released_buy == exec_expected.released_buy);
@@ -324,7 +324,7 @@ module szp_exposure_formal
     end
   end
 
-`ifdef ORDER_HALF
+`ifdef ORDER_INDUCTION
   // Invariants that tie the order half of the pipeline to the serial ledger
   localparam int unsigned SWEEP_ROWS = (NUM_ACCOUNTS > NUM_HANDLES) ? NUM_ACCOUNTS : NUM_HANDLES;
 

@@ -33,6 +33,7 @@ module szp_epoch_proof_chk
     input logic stage_busy,
     input logic access_write,
     input logic [3:0] access_grant,
+    input logic [EPOCH_W-1:0] access_tag,
 
     // Table reads, in table order
     input logic [3:0] read_enable,
@@ -229,6 +230,20 @@ module szp_epoch_proof_chk
       landed |-> stage_pending && !commit && (!commit_seen || 32'(since_commit) >= HOLD_END))
   else $error("szp_epoch_proof_chk: staging write landed %0d cycles after a commit", since_commit);
 
+  // Check that a staging write is tagged with the epoch after the last commit. An epoch load
+  // while the write is pending is left out, as in the proof.
+  logic load_while_pending;
+
+  always_ff @(posedge clk) begin
+    if (rst || stage_start) load_while_pending <= 1'b0;
+    else if (load_low || load_high) load_while_pending <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      landed && !load_while_pending && !load_low && !load_high |-> access_tag == committed + 1'b1)
+  else $error("szp_epoch_proof_chk: staging write tagged %0d, expected %0d", access_tag,
+              committed + 1'b1);
+
   // Check that every read returns the version of the epoch it carries
   for (genvar t = 0; t < 4; t++) begin : g_table
     assert property (@(posedge clk) disable iff (rst) read_enable[t] |-> read_known[t])
@@ -268,6 +283,7 @@ bind szp_gate szp_epoch_proof_chk #(
     .stage_busy      (u_config.stage_busy),
     .access_write    (u_config.access_write),
     .access_grant    (u_config.access_grant),
+    .access_tag      (u_config.access_tag),
     .read_enable     ({u_config.global_limits.rd_en, session_limits.rd_en, instrument_limits.rd_en,
                        account_limits.rd_en}),
     .read_index      ({u_config.global_limits.rd_index, session_limits.rd_index,
