@@ -7,9 +7,9 @@ harness drives the unit's inputs freely, constrained only by what the
 interface specification guarantees, keeps shadow state (an occupancy counter,
 a reference queue, a serial ledger or one tracked entry) and states its
 properties as immediate assertions, because Yosys does not take implications
-or sequences. The egress queue, audit FIFO and reservation harnesses also
-assert the invariants that their k-induction needs, and these are proven with
-the properties.
+or sequences. The epoch, egress queue and audit FIFO harnesses also assert the
+invariants that their k-induction needs, and these are proven with the
+properties.
 The properties of the exposure, epoch, egress queue and audit FIFO proofs are
 also written as concurrent assertions in bound checkers, which are on in every
 top-level simulation.
@@ -17,14 +17,18 @@ top-level simulation.
 Running the proofs
 ------------------
 
-``make formal`` runs ``formal/run_formal.py`` on two cores. Each proof has its
-own time limit (300 s unless the table in ``run_formal.py`` gives more), and
-the target fails on a failed, undecided or timed-out proof and on a tool that
-cannot be run. A proof listed in ``KNOWN_ISSUES`` of ``run_formal.py`` would be
-run and reported with its reason without failing the target, and none is
-listed. You can run single
-proofs with ``--only``, for example
-``python3 formal/run_formal.py --build-dir build/formal --only epoch_stamp``. The summary gives each proof's outcome, its
+``make formal`` runs ``formal/run_formal.py`` on two cores, starting with the
+proofs that have a longer limit. Each proof has its own time limit (300 s
+unless the table in ``run_formal.py`` gives more), and the target fails on a
+failed, undecided or timed-out proof and on a tool that cannot be run. The
+three exposure tasks have 1200 s to 1800 s and the epoch reads 900 s, because
+their bounded runs spend minutes in each of their last cycles, and on a loaded
+machine the released and net notional together took over 15 minutes as one
+task. A proof listed in ``KNOWN_ISSUES`` of ``run_formal.py`` would be run and
+reported with its reason without failing the target, and none is listed. You
+can run single proofs with ``--only``, for example
+``python3 formal/run_formal.py --build-dir build/formal --only epoch_stamp``.
+The summary gives each proof's outcome, its
 engine and whether it is unbounded or bounded to a depth. CI runs the target
 after lint and elaboration.
 
@@ -172,11 +176,11 @@ that loses, repeats or misplaces a delta of a record ahead gives a different
 value. The gross, the positions ledger and the verdicts are not part of the
 proof.
 
-The order half (``exposure_order``, the first two points for the reservation
-row) and the execution half (``exposure_exec``, the released and net
-notional) are separate tasks of ``formal/szp_exposure.sby``, so that they run
-side by side and each solver holds only its own cone. Both are bounded to 16
-cycles with ``bitwuzla``. The ledger's sweep of two rows ends in the third
+The reservation row (``exposure_order``, the first two points), the released
+notional with the execution row's write (``exposure_release``) and the net
+notional (``exposure_net``) are separate tasks of ``formal/szp_exposure.sby``,
+so that they run side by side and each solver holds only its own cone. All
+three are bounded to 16 cycles with ``bitwuzla``. The ledger's sweep of two rows ends in the third
 cycle, so the first active slot enters in cycle 3 and reaches L in cycle 13.
 In cycle 15, the last of the bound, the record at L therefore has two active
 slots directly ahead of it, and the solver can choose every accept of those
@@ -382,7 +386,11 @@ from the multiplier. ``szp_epoch_proof_chk`` is bound into ``szp_gate``,
 counts the epoch in force from ``COMMIT`` and the epoch registers, checks the
 stamp of every client order at its slot against its completion on ``s_ord``,
 follows both versions of every entry of the four limit tables and checks
-every pipeline read and every staging write. Both are compiled into every
+every pipeline read and every staging write, including the staging tag (not
+checked for a write during which the epoch registers were loaded, which the
+proof leaves out). The top-level tests ``commit_boundary``, ``epoch_wrap``
+and ``model_stage_before_boundary`` of the small build pass with the tag
+check. Both are compiled into every
 top-level test through ``rtl/szp_sva.f``, and their binds sit in their own
 files, because the unit testbenches compile ``szp_common_bind.sv`` without
 them.

@@ -19,8 +19,9 @@ SMALL_PARAMETERS = "-GNUM_SESSIONS=1 -GNUM_ACCOUNTS=256 -GNUM_INSTRUMENTS=4096 -
 
 # SymbiYosys proofs: name, .sby file, task, time limit in seconds
 PROOFS = [
-    ("exposure_order", "szp_exposure.sby", "order", 900),
-    ("exposure_exec", "szp_exposure.sby", "exec", 900),
+    ("exposure_release", "szp_exposure.sby", "release", 1800),
+    ("exposure_net", "szp_exposure.sby", "net", 1800),
+    ("exposure_order", "szp_exposure.sby", "order", 1200),
     ("epoch_reads", "szp_config_epoch.sby", "reads", 900),
     ("epoch_stamp", "szp_config_epoch.sby", "stamp", 300),
     ("fifo_flop_4", "szp_fifo.sby", "flop_4", 300),
@@ -212,11 +213,14 @@ def main():
     build_dir = Path(args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
 
-    # Queue the slow equivalence runs first
-    jobs = [(run_equivalence, (build_dir, *entry), f"{entry[0]}_equivalent")
-            for entry in EQUIVALENCES]
+    # Queue the proofs with a long limit first, then the equivalence runs
+    long_proofs = [entry for entry in PROOFS if entry[3] > TIMEOUT]
+    jobs = [(run_proof, (build_dir, *entry), entry[0]) for entry in long_proofs]
+    jobs += [(run_equivalence, (build_dir, *entry), f"{entry[0]}_equivalent")
+             for entry in EQUIVALENCES]
     jobs += [(run_miter, (build_dir, *entry), f"{entry[0]}_equivalent") for entry in MITERS]
-    jobs += [(run_proof, (build_dir, *entry), entry[0]) for entry in PROOFS]
+    jobs += [(run_proof, (build_dir, *entry), entry[0]) for entry in PROOFS
+             if entry not in long_proofs]
     if args.only:
         jobs = [job for job in jobs if job[2] in args.only]
         if not jobs:

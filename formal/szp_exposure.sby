@@ -1,13 +1,16 @@
 [tasks]
 order
-exec
+release
+net
 order_half
 
 [options]
 order: mode bmc
 order: depth 16
-exec: mode bmc
-exec: depth 16
+release: mode bmc
+release: depth 16
+net: mode bmc
+net: depth 16
 order_half: mode prove
 order_half: depth 2
 
@@ -15,9 +18,10 @@ order_half: depth 2
 smtbmc bitwuzla
 
 [script]
-order: read_slang -D SYNTHESIS -D ORDER_HALF -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
-exec: read_slang -D SYNTHESIS -D EXEC_HALF -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
-order_half: read_slang -D SYNTHESIS -D ORDER_HALF -D ORDER_INDUCTION -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
+order: read_slang -D SYNTHESIS -D CHECK_ORDER -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
+release: read_slang -D SYNTHESIS -D CHECK_RELEASE -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
+net: read_slang -D SYNTHESIS -D CHECK_NET -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
+order_half: read_slang -D SYNTHESIS -D CHECK_ORDER -D ORDER_INDUCTION -G NUM_HANDLES=2 --top szp_exposure_formal szp_pkg.sv szp_exposure_pkg.sv szp_slot_if.sv szp_lookup_if.sv szp_limit_read_if.sv szp_order_ctx_if.sv szp_exec_delta_if.sv szp_ledger_if.sv szp_verdict_if.sv szp_hash_update_if.sv szp_readback_if.sv szp_ram_1r1w.sv szp_ram_2r1w.sv szp_exposure_fill_free.sv szp_exposure_view.sv szp_exposure_net.sv szp_exposure_exec_math.sv szp_exposure_order_math.sv szp_exposure_ledger.sv szp_exposure_readback.sv szp_exposure.sv szp_exposure_formal.sv
 hierarchy -check -top szp_exposure_formal
 proc
 future

@@ -305,21 +305,23 @@ module szp_exposure_formal
   // Properties: what L writes is the ledger before it plus this record's own delta
   always_comb begin
     if (started && !rst) begin
-`ifndef EXEC_HALF
+`ifdef CHECK_ORDER
       assert (dut.ledger_event.order_account == order_write);
       if (order_write) begin
         assert (dut.u_ledger.account_order_index == order_account);
         assert (dut.ledger_event.account_order == order_expected);
       end
 `endif
-`ifndef ORDER_HALF
+`ifdef CHECK_RELEASE
       assert (dut.ledger_event.exec_account == exec_write);
       if (exec_write) begin
         assert (dut.u_ledger.account_exec_index == exec_account);
         assert (dut.ledger_event.account_exec.released_buy == exec_expected.released_buy);
         assert (dut.ledger_event.account_exec.released_sell == exec_expected.released_sell);
-        assert (dut.ledger_event.account_exec.net == exec_expected.net);
       end
+`endif
+`ifdef CHECK_NET
+      if (exec_write) assert (dut.ledger_event.account_exec.net == exec_expected.net);
 `endif
     end
   end
