@@ -45,43 +45,43 @@ Proofs
    * - ``fifo_flop_4``, ``fifo_flop_5``
      - ``szp_fifo`` with flop storage, ``DEPTH`` 4 and 5, ``WIDTH`` 4
      - ``abc pdr``, unbounded
-     - 3 s and 8 s
+     - 4 s and 10 s
    * - ``fifo_ram_4``, ``fifo_ram_5``
      - ``szp_fifo`` with the RAM and the two-entry output stage, ``DEPTH`` 4
        and 5, ``WIDTH`` 4
      - ``abc pdr``, unbounded
-     - 4 s and 6 s
+     - 5 s and 8 s
    * - ``order_free_list_4``
      - ``szp_order_free_list`` with ``NUM_HANDLES`` 4
      - ``abc pdr``, unbounded
-     - 30 s
+     - 64 s
    * - ``M020_equivalent``
      - ``szp_config_regs`` with the mutant against the tree, small build
      - eqy, ``smtbmc`` with yices, k-induction of depth 2
-     - 78 s
+     - 164 s
    * - ``M027_equivalent``
      - ``szp_exec_view`` with the mutant against the tree, and two copies of
        ``szp_exec_release``
      - ``abc pdr`` on a combinational miter, unbounded
-     - 73 s
-   * - ``exposure_forwarding``
+     - 128 s
+   * - ``exposure_order``, ``exposure_release``, ``exposure_net``
      - ``szp_exposure`` with ``NUM_ACCOUNTS`` 2 and ``NUM_HANDLES`` 2, full
        ledger widths
-     - ``smtbmc`` with bitwuzla, bounded to 15 cycles
-     - 197 s
+     - ``smtbmc`` with bitwuzla, bounded to 16 cycles
+     - 451 s, 1616 s and 710 s
    * - ``epoch_stamp``
      - ``szp_config``, two ``szp_framer`` and ``szp_issue`` with
        ``NUM_SESSIONS`` 2, ``NUM_ACCOUNTS`` 2, ``NUM_INSTRUMENTS`` 2
      - ``smtbmc`` with yices, k-induction of depth 8, unbounded
-     - 15 s
+     - 24 s
    * - ``epoch_reads``
      - the same, with the limit reads
      - ``smtbmc`` with bitwuzla, bounded to 20 cycles
-     - 251 s
+     - 403 s
    * - ``egress_queue_3``
      - ``szp_egress_queue`` with ``DEPTH`` 3
      - ``smtbmc`` with yices, k-induction of depth 12, unbounded
-     - 120 s
+     - 116 s
    * - ``audit_fifo``
      - ``szp_audit_fifo`` with the banks, commit queue and high-water level
        of ``szp_audit``, 16-bit records
@@ -90,16 +90,14 @@ Proofs
    * - ``lookup_freelist_4``
      - ``szp_lookup_freelist`` with ``NUM_HANDLES`` 4
      - ``abc pdr``, unbounded
-     - 26 s
+     - 21 s
 
-The times are from one run of each proof on a shared 8-core machine at a load
-average of about 8, with ``make formal`` running two proofs side by side, and
-they vary with the load. The epoch proofs were run on their own after their
-harness was changed to count only the commits that the slave accepts. The
-egress queue and audit FIFO times are from a later run of ``make formal`` at a
-load average of about 23, which passed all 13 proofs in 742 s. In that run the
-exposure proof took 376 s and the epoch reads 460 s. The target has not been
-timed on a two-core machine.
+The times are from one run of ``make formal`` on cores 0 to 5 of a shared
+8-core machine at a load average of about 20, with two proofs side by side.
+Solver processes were seen at 15 to 30 percent of a core at that load, so the
+times are several times those of an idle machine, and they vary with it. That run passed all 15
+proofs in 1881 s, of which the released notional took 1616 s of its 1800 s
+limit. The target has not been timed on an idle two-core machine.
 
 FIFO
 ~~~~
@@ -180,8 +178,11 @@ The reservation row (``exposure_order``, the first two points), the released
 notional with the execution row's write (``exposure_release``) and the net
 notional (``exposure_net``) are separate tasks of ``formal/szp_exposure.sby``,
 so that they run side by side and each solver holds only its own cone. All
-three are bounded to 16 cycles with ``bitwuzla``. The ledger's sweep of two rows ends in the third
-cycle, so the first active slot enters in cycle 3 and reaches L in cycle 13.
+three are bounded to 16 cycles with ``bitwuzla``. Their model script lists the
+steps of ``prep`` without its ``check`` pass, which took most of the time of
+building the model and only reports problems. The ledger's sweep of two rows
+ends in the third cycle, so the first active slot enters in cycle 3 and
+reaches L in cycle 13.
 In cycle 15, the last of the bound, the record at L therefore has two active
 slots directly ahead of it, and the solver can choose every accept of those
 two slots, so the bound covers:
@@ -198,8 +199,8 @@ It does not cover the whole forwarding window. A record at L in cycle T reads
 its rows at stage 4 in cycle T-6, takes the writes made at L from cycle T-7 to
 T-1 from the forwarding registers and sees the write made at L in cycle T-8
 through the write-back register and the RAM. A full window of active records
-ahead of it therefore needs T = 21, a bound of 22 cycles. A run of the order
-half to 22 cycles spent 27 s in cycle 13, 70 s in cycle 14 and over a minute in
+ahead of it therefore needs T = 21, a bound of 22 cycles. A run of the
+reservation task to 22 cycles spent 27 s in cycle 13, 70 s in cycle 14 and over a minute in
 cycle 15, each at about a quarter of a core on the loaded machine, and the time
 per cycle kept growing, so a bound of 22 does not fit in ``make formal``. The
 forwarding from three to seven slots ahead and the path through the RAM are
@@ -227,7 +228,7 @@ notional passes to the serial ledger:
 Its base case passes, but the induction step ran for 16 minutes with
 ``bitwuzla`` without finishing, and a single-step induction on the same model
 did not finish within 10 minutes either. The same invariants were also tried
-as lemmas in the bounded run of the order half, where each cycle is checked
+as lemmas in the bounded run of the reservation task, where each cycle is checked
 with the invariants of the cycles before it. That was no faster (22 s in
 cycle 13 and over a minute in cycle 14), and it was dropped. The induction is
 therefore no result.
