@@ -264,7 +264,7 @@ cycles after its completion: its slot comes within 2 cycles, the instrument
 read 3 cycles after the slot and the data 2 cycles after each read. The
 tables' sweep ends in the third cycle and a commit can be written from the
 first cycles after reset, so its boundary falls near cycle 10, and records
-completing on either side of it, the sixth beat included, have their reads
+completing on either side of it, the last beat included, have their reads
 within the bound. A staging write can land before the first commit, so the
 bound also reaches reads that choose between a staged version and the one
 before it.
@@ -274,12 +274,12 @@ and its boundary. Such a write lands only from Tc+40, as the ``stamp`` task
 proves without a bound, so no read after it is within 20 cycles. A bound
 needs over 45 cycles to reach the reads just after such a write, and about 60
 to reach a read of the new version after the next commit, while the 20-cycle
-run already takes several minutes. The argument for that case is that the last read of a record
-of the old epoch comes at the latest at Tc+15 (completion before Tc+8, slot
-by Tc+10, instrument read by Tc+13, data by Tc+15), well before Tc+40, and
-that the version written carries the tag after the last commit. The first part
-is not proven, and ``szp_epoch_proof_chk`` checks the reads of that case in
-simulation.
+run already takes several minutes. The argument for that case is that the
+last read of a record of the old epoch comes at the latest at Tc+15
+(completion before Tc+8, slot by Tc+10, instrument read by Tc+13, data by
+Tc+15), well before Tc+40, and that the version written carries the tag after
+the last commit. The first part is not proven, and ``szp_epoch_proof_chk``
+checks the reads of that case in simulation.
 
 The task ``reads_induction`` is a k-induction of depth 8 with ``yices`` for
 the reads, with invariants that tie the followed entry's two RAM rows to the
