@@ -13,7 +13,7 @@ WAIVERS    := rtl/lint/waivers.vlt
 # slang waiver: a width cast written for parameterized sizes is a no-op in some builds
 SLANG_WAIVERS := -Wno-useless-cast
 
-.PHONY: lint elab test coverage test-long synth ram-tables pnr gate-sim model mutants formal clean
+.PHONY: lint elab test coverage test-long synth ram-tables pnr gate-sim model mutants formal formal-long clean
 
 # Lint every build with both tools. The RAM macro view gets slang only, because
 # Verilator takes minutes over thousands of macro instances.
@@ -125,6 +125,10 @@ mutants:
 # Unit proofs with SymbiYosys and mutant equivalence with eqy, on two cores
 formal:
 	$(PYTHON) formal/run_formal.py --build-dir $(BUILD)/formal --jobs 2
+
+# Proofs too long for CI, before each release
+formal-long:
+	$(PYTHON) formal/run_formal.py --build-dir $(BUILD)/formal-long --jobs 2 --long
 
 clean:
 	rm -rf $(BUILD) obj_dir

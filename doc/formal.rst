@@ -21,9 +21,15 @@ Running the proofs
 proofs that have a longer limit. Each proof has its own time limit (300 s
 unless the table in ``run_formal.py`` gives more), and the target fails on a
 failed, undecided or timed-out proof and on a tool that cannot be run. The
-three exposure tasks have 1200 s to 1800 s and the epoch reads 900 s, because
-their bounded runs spend minutes in each of their last cycles, and on a loaded
-machine the released and net notional together took over 15 minutes as one
+reservation task has 1200 s and the epoch reads 900 s, because their bounded
+runs spend minutes in each of their last cycles. The released and net notional
+at 16 cycles took 1616 s and 710 s on a loaded machine, too long for CI, so
+``make formal`` proves them to 15 cycles (``exposure_release_15`` and
+``exposure_net_15``) and ``make formal-long`` proves them to 16 before each
+release, with limits of 2400 s and 1800 s in ``LONG_PROOFS`` of
+``run_formal.py``. Note that 15 cycles leave out the second active slot ahead
+of L for these two tasks (see Exposure forwarding below), while the
+reservation task keeps 16 in CI.
 task. A proof listed in ``KNOWN_ISSUES`` of ``run_formal.py`` would be run and
 reported with its reason without failing the target, and none is listed. You
 can run single proofs with ``--only``, for example
@@ -67,8 +73,13 @@ Proofs
    * - ``exposure_order``, ``exposure_release``, ``exposure_net``
      - ``szp_exposure`` with ``NUM_ACCOUNTS`` 2 and ``NUM_HANDLES`` 2, full
        ledger widths
-     - ``smtbmc`` with bitwuzla, bounded to 16 cycles
+     - ``smtbmc`` with bitwuzla, bounded to 16 cycles (the last two in
+       ``make formal-long``)
      - 451 s, 1616 s and 710 s
+   * - ``exposure_release_15``, ``exposure_net_15``
+     - the same
+     - ``smtbmc`` with bitwuzla, bounded to 15 cycles
+     - 136 s and 130 s
    * - ``epoch_stamp``
      - ``szp_config``, two ``szp_framer`` and ``szp_issue`` with
        ``NUM_SESSIONS`` 2, ``NUM_ACCOUNTS`` 2, ``NUM_INSTRUMENTS`` 2

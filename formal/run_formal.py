@@ -19,9 +19,9 @@ SMALL_PARAMETERS = "-GNUM_SESSIONS=1 -GNUM_ACCOUNTS=256 -GNUM_INSTRUMENTS=4096 -
 
 # SymbiYosys proofs: name, .sby file, task, time limit in seconds
 PROOFS = [
-    ("exposure_release", "szp_exposure.sby", "release", 1800),
-    ("exposure_net", "szp_exposure.sby", "net", 1800),
     ("exposure_order", "szp_exposure.sby", "order", 1200),
+    ("exposure_release_15", "szp_exposure.sby", "release_15", 900),
+    ("exposure_net_15", "szp_exposure.sby", "net_15", 900),
     ("epoch_reads", "szp_config_epoch.sby", "reads", 900),
     ("epoch_stamp", "szp_config_epoch.sby", "stamp", 300),
     ("fifo_flop_4", "szp_fifo.sby", "flop_4", 300),
@@ -32,6 +32,14 @@ PROOFS = [
     ("egress_queue_3", "szp_egress_queue.sby", "depth_3", 300),
     ("lookup_freelist_4", "szp_lookup_freelist.sby", "handles_4", 300),
     ("audit_fifo", "szp_audit_fifo.sby", "full", 300),
+]
+
+# Proofs too long for CI, run by make formal-long before each release. The
+# released and net notional at 16 cycles take about 25 and 12 minutes of one
+# core, against a few minutes at 15, so CI proves them to 15 cycles.
+LONG_PROOFS = [
+    ("exposure_release", "szp_exposure.sby", "release", 2400),
+    ("exposure_net", "szp_exposure.sby", "net", 1800),
 ]
 
 # Proofs that run and are reported but do not fail the target, each with its reason
@@ -209,6 +217,7 @@ def main():
     parser.add_argument("--build-dir", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", nargs="*", help="run only these proofs")
+    parser.add_argument("--long", action="store_true", help="run the proofs too long for CI")
     args = parser.parse_args()
     build_dir = Path(args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -216,11 +225,14 @@ def main():
     # Queue the proofs with a long limit first, then the equivalence runs
     long_proofs = [entry for entry in PROOFS if entry[3] > TIMEOUT]
     jobs = [(run_proof, (build_dir, *entry), entry[0]) for entry in long_proofs]
-    jobs += [(run_equivalence, (build_dir, *entry), f"{entry[0]}_equivalent")
-             for entry in EQUIVALENCES]
-    jobs += [(run_miter, (build_dir, *entry), f"{entry[0]}_equivalent") for entry in MITERS]
-    jobs += [(run_proof, (build_dir, *entry), entry[0]) for entry in PROOFS
-             if entry not in long_proofs]
+    if args.long:
+        jobs = [(run_proof, (build_dir, *entry), entry[0]) for entry in LONG_PROOFS]
+    else:
+        jobs += [(run_equivalence, (build_dir, *entry), f"{entry[0]}_equivalent")
+                 for entry in EQUIVALENCES]
+        jobs += [(run_miter, (build_dir, *entry), f"{entry[0]}_equivalent") for entry in MITERS]
+        jobs += [(run_proof, (build_dir, *entry), entry[0]) for entry in PROOFS
+                 if entry not in long_proofs]
     if args.only:
         jobs = [job for job in jobs if job[2] in args.only]
         if not jobs:
