@@ -29,9 +29,8 @@ at 16 cycles took 1616 s and 710 s on a loaded machine, too long for CI, so
 release, with limits of 2400 s and 1800 s in ``LONG_PROOFS`` of
 ``run_formal.py``. Note that 15 cycles leave out the second active slot ahead
 of L for these two tasks (see Exposure forwarding below), while the
-reservation task keeps 16 in CI.
-task. A proof listed in ``KNOWN_ISSUES`` of ``run_formal.py`` would be run and
-reported with its reason without failing the target, and none is listed. You
+reservation task keeps 16 in CI. A proof listed in ``KNOWN_ISSUES`` of
+``run_formal.py`` would be run and reported with its reason without failing the target, and none is listed. You
 can run single proofs with ``--only``, for example
 ``python3 formal/run_formal.py --build-dir build/formal --only epoch_stamp``.
 The summary gives each proof's outcome, its
