@@ -147,8 +147,14 @@ that free outcome. Under busy traffic the condition under which
 there.
 
 ``eviction_lookup`` names every instrument while it is inserted into a loaded
-table. It passes, but it does not look up an instrument while an eviction
-chain moves it, so the cover point of that corner case is not hit by it.
+table. ``eviction_chain_lookup`` looks up instruments while eviction chains
+move them. It finds 13 instrument IDs that share both rows of the small
+build's instrument table, inserts 12 of them so that the two rows and the
+stash are full, and checks that the 13th is refused as full. Each of the 12 is
+then deleted and inserted again in turn for 48 rounds, so that every insert
+starts a chain through the other 11, while orders name the 12 back to back.
+The model expects every order on an instrument that the table holds to find
+it. The test hits ``c_lookup_during_eviction`` 17 times.
 
 Synthesis and layout
 --------------------

@@ -78,6 +78,10 @@ class szp_test_catalog;
         szp_test_eviction_lookup test = new(env);
         return test;
       end
+      "eviction_chain_lookup": begin
+        szp_test_eviction_chain_lookup test = new(env);
+        return test;
+      end
       "positions_full_fill": begin
         szp_test_positions_full_fill test = new(env);
         return test;

@@ -58,6 +58,119 @@ class szp_test_eviction_lookup extends szp_test;
   endtask
 endclass
 
+// Thirteen instruments share both rows. Twelve fill the rows and the stash, and each is deleted
+// and inserted again in turn while orders name all of them, so that lookups meet the keys that
+// the eviction chains carry.
+class szp_test_eviction_chain_lookup extends szp_test;
+  localparam int GROUP = 13;
+  localparam int FIRST_INDEX = 64;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Gather instrument IDs by their way 1 row among those on one way 0 row
+  task find_group(int size, u64_t base, ref u64_t group[$]);
+    int rows = env.num_instruments / 4;
+    int target = szp_model_hash::row(96'(base), 0, rows);
+    u64_t by_row[int][$];
+    longint tried = 0;
+    int row;
+    group.delete();
+    for (u64_t id = base; group.size() == 0; id++) begin
+      tried++;
+      if (szp_model_hash::row(96'(id), 0, rows) != target) continue;
+      row = szp_model_hash::row(96'(id), 1, rows);
+      by_row[row].push_back(id);
+      if (by_row[row].size() == size) group = by_row[row];
+    end
+    step($sformatf("%0d instrument IDs on way 0 row %0d and way 1 row %0d, %0d candidates hashed",
+                   size, target, row, tried));
+  endtask
+
+  task insert(u64_t id, int index, int expected, string what);
+    int result;
+    env.instrument_command(1, id, index, result);
+    if (result != expected)
+      szp_tb_log::error($sformatf("%s: insert of %08h gives %0d, expected %0d", what, id, result,
+                                  expected));
+  endtask
+
+  task run();
+    int rounds = 48;
+    int orders = 0;
+    int result;
+    bit done = 0;
+    u64_t group[$];
+    szp_txn txn;
+    void'($value$plusargs("rounds=%d", rounds));
+    venue_off();
+    bring_up(8, 8);
+    if (!szp_model_hash::self_check())
+      szp_tb_log::error("hash functions disagree with the example hashes");
+
+    // Keep the rows of the group clear of the instruments of the bring-up
+    for (u64_t base = u64_t'(32'h2000_0000); group.size() == 0; base += u64_t'(32'h0100_0000)) begin
+      find_group(GROUP, base, group);
+      for (int index = 0; index < 8; index++) begin
+        if (szp_model_hash::share(96'(env.instrument_id(index)), 96'(group[0]),
+                                  env.num_instruments / 4))
+          group.delete();
+      end
+    end
+
+    // Stage limits for the group
+    for (int k = 0; k < GROUP; k++) env.stage_instrument(FIRST_INDEX + k, env.open_instrument());
+    env.commit_and_settle();
+
+    // Fill both rows and the stash, then one more
+    step("insert twelve instruments into two rows and the stash");
+    for (int k = 0; k < GROUP - 1; k++) insert(group[k], FIRST_INDEX + k, env.INSTR_OK, "fill");
+    insert(group[GROUP - 1], FIRST_INDEX + GROUP - 1, env.INSTR_FULL, "rows and stash full");
+    for (int k = 0; k < GROUP; k++) begin
+      new_order(0, k % 8, group[k], k % 2, 1, 100,
+                k < GROUP - 1 ? REASON_NONE : REASON_UNKNOWN_INSTRUMENT, "after the fill", txn);
+    end
+
+    // Delete and insert again while orders name every instrument of the group
+    step($sformatf("%0d rounds of delete and insert under orders on the group", rounds));
+    fork
+      begin
+        for (int round = 0; round < rounds; round++) begin
+          int k = round % (GROUP - 1);
+          env.instrument_command(2, group[k], 0, result);
+          if (result != env.INSTR_OK)
+            szp_tb_log::error($sformatf("delete of %08h gives %0d", group[k], result));
+          insert(group[k], FIRST_INDEX + k, env.INSTR_OK, "insert again");
+          if (round % 8 == 7) step($sformatf("%0d rounds, %0d orders", round + 1, orders));
+        end
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          u64_t coid;
+          env.clients[0].send(env.clients[0].new_order(
+                              orders % 8, group[orders % (GROUP - 1)], orders % 2, 1, 100, coid));
+          orders++;
+          while (env.order_drivers[0].queue.size() > 1) env.wait_cycles(1);
+        end
+      end
+    join
+    env.wait_quiet();
+    step($sformatf("%0d orders during the rounds", orders));
+    expect_reached(orders >= rounds * 4, "orders during every round");
+
+    // Check that the group is still held and the thirteenth still refused
+    step("orders on the group after the rounds");
+    for (int k = 0; k < GROUP; k++) begin
+      new_order(0, k % 8, group[k], k % 2, 1, 100,
+                k < GROUP - 1 ? REASON_NONE : REASON_UNKNOWN_INSTRUMENT, "after the rounds", txn);
+    end
+    insert(group[GROUP - 1], FIRST_INDEX + GROUP - 1, env.INSTR_FULL, "still full");
+    env.finish_checks();
+  endtask
+endclass
+
 // Unattributed fills on new pairs take the entries that orders leave free, until one finds the
 // account-instrument table full
 class szp_test_positions_full_fill extends szp_test;
