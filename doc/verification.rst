@@ -92,6 +92,30 @@ same text, a row whose text is gone leaves the table, and later draws only
 add rows. The survivors that are waived are listed with their reasons in
 ``dv/mutants_waived.tsv``, and ``make formal`` proves each of them equivalent.
 
+Planted faults
+--------------
+
+A bound checker that no mutant reaches is shown to fire by running a test on a
+copy of the tree with one planted fault. The fault is never applied to the
+product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Planted fault
+     - Test and result
+   * - ``szp_gate_hold_chk``
+     - ``szp_kill`` drives ``order_hold`` with ``waiting & ~found``, so the
+       hold of ``s_ord`` comes a cycle after ``KILL_STATUS`` bit 8+\ *s* in
+       each cycle in which the sweep puts a match into the buffer
+     - ``kill_global`` in the small build (seed 829521) fails at simulation
+       time 27,763, about 27 cycles after the kill write, on "s_ord[0] ready
+       while KILL_STATUS bit 8 reads 1". Both hold assertions of
+       ``szp_kill_chk`` fail in the same cycle. The runner stops at the first
+       failed assertion, which is one of ``szp_kill_chk``, so all three were
+       seen in a run of the same binary with ``+verilator+error+limit+20``
+
 Gate cancels in the testbench
 -----------------------------
 
