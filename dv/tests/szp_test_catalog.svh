@@ -82,6 +82,10 @@ class szp_test_catalog;
         szp_test_eviction_chain_lookup test = new(env);
         return test;
       end
+      "gate_cancel_exec_hold": begin
+        szp_test_gate_cancel_exec_hold test = new(env);
+        return test;
+      end
       "positions_full_fill": begin
         szp_test_positions_full_fill test = new(env);
         return test;

@@ -261,9 +261,8 @@ virtual class szp_test_kill_base extends szp_test;
     end
   endfunction
 
-  // Each s_exe stall kept for later is legal when four or more gate cancels sent again waited for
-  // a slot in that cycle or one of the two before, because the specification gives no cycle for
-  // tready to follow the count
+  // Each s_exe stall kept for later is legal when four or more gate cancels sent again wait for a
+  // slot in that cycle
   task check_exec_holds();
     int unknown_count = 0;
     int checked = 0;
@@ -272,24 +271,18 @@ virtual class szp_test_kill_base extends szp_test;
       checked += env.exec_inputs[session].deferred.size();
       foreach (env.exec_inputs[session].deferred[k]) begin
         longint cycle = env.exec_inputs[session].deferred[k];
-        int most = 0;
         bit unknown;
         bit settled;
-        bit any_unknown = 0;
-        for (longint back = 0; back <= 2; back++) begin
-          int count = env.model.kill.resends_waiting_at(session, cycle - back, unknown, settled);
-          if (count > most) most = count;
-          any_unknown |= unknown;
-        end
-        if (most >= szp_kill_model::RESEND_EXEC_HOLD) begin
-          if (any_unknown) unknown_count++;
+        int count = env.model.kill.resends_waiting_at(session, cycle, unknown, settled);
+        if (count >= szp_kill_model::RESEND_EXEC_HOLD) begin
+          if (unknown) unknown_count++;
           continue;
         end
         errors++;
         if (errors <= 5) begin
           szp_tb_log::error($sformatf(
                             "s_exe[%0d] held at cycle %0d with %0d gate cancels sent again waiting for a slot",
-                            session, cycle, most));
+                            session, cycle, count));
         end
       end
       env.exec_inputs[session].deferred.delete();
@@ -1667,6 +1660,106 @@ class szp_test_gate_cancel_refused extends szp_test_kill_base;
     env.wait_cycles(200);
     expect_reached(env.model.kill.resends_sent - resends_before == refused,
                    "no gate cancel sent again after the exchange ended");
+    finish_kill_checks();
+  endtask
+endclass
+
+// The venue refuses client cancels of an account's orders under an account kill while slow sweep
+// gate cancels hold the session's credits and fills keep s_exe busy, so that gate cancels sent
+// again wait four and more at a time and hold s_exe
+class szp_test_gate_cancel_exec_hold extends szp_test_kill_base;
+  localparam int GAP = 80;
+  localparam int ACCOUNT = 3;
+  localparam int OTHER_ACCOUNT = 4;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  function void send_at(int session, logic [7:0] msg_type, szp_txn order, longint done_cycle,
+                        longint quantity = 0);
+    env.send_report(session, env.report_for(session, msg_type, order, quantity, 1000), 0,
+                    done_cycle);
+  endfunction
+
+  // The venue takes every cancel still pending, so that the target's orders all end
+  task close_target(szp_kill_event kill);
+    int sent = 0;
+    foreach (env.model.orders[handle]) begin
+      szp_model_order order = env.model.orders[handle];
+      if (!order.live || !order.cancel_pending || !env.model.kill.targets(kill, order)) continue;
+      env.send_report(order.session, szp_tb_records::report(
+                      EXEC_CANCELLED, order.session, env.venues[order.session].next_seq++,
+                      order.coid, order.account, order.instrument, order.sell, order.handle,
+                      order.generation, 0, 0));
+      sent++;
+    end
+    step($sformatf("venue cancels the %0d orders with a cancel pending", sent));
+    env.wait_quiet();
+  endtask
+
+  task run();
+    int swept = 8;
+    int pending = 12;
+    int busy_orders = 8;
+    int session = env.num_sessions - 1;
+    int resends_before;
+    int stalls;
+    longint next;
+    longint last;
+    szp_txn txn;
+    szp_txn request;
+    szp_txn refused[$];
+    szp_txn busy[$];
+    szp_kill_event kill;
+    void'($value$plusargs("pending=%d", pending));
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+    cancel_gap(session, GAP);
+
+    // Orders for the sweep, orders with a client cancel pending, and orders of another account
+    step($sformatf("%0d orders of account %0d for the sweep, %0d with a cancel pending, %0d of account %0d",
+                   swept, ACCOUNT, pending, busy_orders, OTHER_ACCOUNT));
+    for (int index = 0; index < swept; index++) place(session, ACCOUNT, 100 + index, 10, 1000, txn);
+    for (int index = 0; index < pending; index++) begin
+      place(session, ACCOUNT, 200 + index, 10, 1000, txn);
+      if (txn == null || txn.on_reject_port) continue;
+      expect_order(session, cancel_of(session, txn), REASON_NONE, "cancel ahead of the kill",
+                   request);
+      refused.push_back(txn);
+    end
+    for (int index = 0; index < busy_orders; index++) begin
+      place(session, OTHER_ACCOUNT, 300 + index, 100, 1000, txn);
+      if (txn != null && !txn.on_reject_port) busy.push_back(txn);
+    end
+    env.wait_quiet();
+    expect_reached(refused.size() == pending && busy.size() == busy_orders, "every order accepted");
+    resends_before = env.model.kill.resends_sent;
+
+    // Refusals from the sweep on, each followed by a fill of the other account
+    kill_account(ACCOUNT, 1);
+    kill = last_kill();
+    if (kill == null) return;
+    step($sformatf("%s, the venue refuses %0d cancels between fills at gap %0d", kill.describe(),
+                   refused.size(), GAP));
+    next = kill.write_cycle + 40;
+    foreach (refused[k]) begin
+      send_at(session, EXEC_CANCEL_REJECTED, refused[k], next);
+      send_at(session, EXEC_PARTIAL_FILL, busy[k % busy.size()], next + 6, 1);
+      next += 12;
+    end
+    env.wait_quiet();
+    wait_kill_done(40000);
+    wait_owed_cancels();
+    report_kill(kill, kill.describe(), last);
+    stalls = env.exec_inputs[session].deferred.size();
+    step($sformatf("%0d gate cancels sent again, s_exe held in %0d cycles",
+                   env.model.kill.resends_sent - resends_before, stalls));
+    expect_reached(env.model.kill.resends_sent - resends_before == refused.size(),
+                   "one gate cancel sent again for every refusal");
+    expect_reached(stalls > 0, "s_exe held while gate cancels sent again wait");
+    close_target(kill);
     finish_kill_checks();
   endtask
 endclass
