@@ -133,14 +133,25 @@ audit FIFO write.
 
 The hold of ``s_ord`` is checked against the section Waiting bits and the hold
 of s_ord of the specification: per sweep, and for a gate cancel sent again
-from the cycle after the refusing report's L. Two allowances are the
-testbench's own, because it does not yet model every cycle that the text
-gives:
+from the cycle after the refusing report's L. After a gate cancel dropped at
+L, ``s_ord`` may stay held for ``SESSION_CANCEL_GAP`` + 40 cycles, an allowance
+of the testbench's own. The specification gives the slot of such a gate
+cancel once it heads its session's offer, but not the cycle in which the
+sweep reads a given block, nor the L from which that read sees a cancel
+pending. For an order whose cancel becomes pending after the boundary, the
+testbench therefore cannot tell whether the sweep passed over it or its gate
+cancel took a slot and was dropped.
 
-* after a gate cancel dropped at L, whose slot and L leave no trace at the
-  ports, ``s_ord`` may stay held for ``SESSION_CANCEL_GAP`` + 40 cycles,
-* ``s_exe_tready`` may follow the count of waiting gate cancels sent again by
-  up to two cycles.
+A stall of ``s_exe`` is legal only in a cycle in which four or more gate
+cancels sent again wait for a slot, counted as the Refused cancel row of the
+specification counts them, from the cycle after the refusing report's L up to
+and including the cycle of the slot. A gate cancel sent again that is dropped
+at L shows no slot, so it counts as waiting from its report on.
+``gate_cancel_exec_hold`` has the venue refuse the client cancels of 12
+orders under an account kill, between fills on the same ``s_exe``, while
+sweep gate cancels at a ``SESSION_CANCEL_GAP`` of 80 hold the session's
+credits. ``s_exe`` is held in 520 cycles of the small build, each with four or
+more gate cancels sent again waiting.
 
 Records open at a reset are not checked in ``reset_mid_traffic``,
 ``reset_mid_traffic_large`` and ``kill_reset_large`` (plusarg
@@ -154,7 +165,7 @@ venue back while gate cancels leave, and the mass cancel tests have the venue
 refuse no cancels. The venue answers and refuses during kills in
 ``kill_live_venue``, ``kill_account_live``, ``random_kill_live``, their large
 versions, ``kill_cancel_refused``, ``gate_cancel_replace_race``,
-``gate_cancel_refused`` and ``random_kill_mix``.
+``gate_cancel_refused``, ``gate_cancel_exec_hold`` and ``random_kill_mix``.
 
 Hash-table tests
 ----------------
