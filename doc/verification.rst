@@ -150,8 +150,9 @@ at L shows no slot, so it counts as waiting from its report on.
 ``gate_cancel_exec_hold`` has the venue refuse the client cancels of 12
 orders under an account kill, between fills on the same ``s_exe``, while
 sweep gate cancels at a ``SESSION_CANCEL_GAP`` of 80 hold the session's
-credits. ``s_exe`` is held in 520 cycles of the small build, each with four or
-more gate cancels sent again waiting.
+credits. ``s_exe`` is held in 520 cycles of the small build and 524 of the
+large build (``gate_cancel_exec_hold_large``), each with four or more gate
+cancels sent again waiting.
 
 Records open at a reset are not checked in ``reset_mid_traffic``,
 ``reset_mid_traffic_large`` and ``kill_reset_large`` (plusarg
