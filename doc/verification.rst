@@ -92,6 +92,30 @@ same text, a row whose text is gone leaves the table, and later draws only
 add rows. The survivors that are waived are listed with their reasons in
 ``dv/mutants_waived.tsv``, and ``make formal`` proves each of them equivalent.
 
+Planted faults
+--------------
+
+A bound checker that no mutant reaches is shown to fire by running a test on a
+copy of the tree with one planted fault. The fault is never applied to the
+product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Planted fault
+     - Test and result
+   * - ``szp_gate_hold_chk``
+     - ``szp_kill`` drives ``order_hold`` with ``waiting & ~found``, so the
+       hold of ``s_ord`` comes a cycle after ``KILL_STATUS`` bit 8+\ *s* in
+       each cycle in which the sweep puts a match into the buffer
+     - ``kill_global`` in the small build (seed 829521) fails at simulation
+       time 27,763, about 27 cycles after the kill write, on "s_ord[0] ready
+       while KILL_STATUS bit 8 reads 1". Both hold assertions of
+       ``szp_kill_chk`` fail in the same cycle. The runner stops at the first
+       failed assertion, which is one of ``szp_kill_chk``, so all three were
+       seen in a run of the same binary with ``+verilator+error+limit+20``
+
 Gate cancels in the testbench
 -----------------------------
 
@@ -109,14 +133,26 @@ audit FIFO write.
 
 The hold of ``s_ord`` is checked against the section Waiting bits and the hold
 of s_ord of the specification: per sweep, and for a gate cancel sent again
-from the cycle after the refusing report's L. Two allowances are the
-testbench's own, because it does not yet model every cycle that the text
-gives:
+from the cycle after the refusing report's L. After a gate cancel dropped at
+L, ``s_ord`` may stay held for ``SESSION_CANCEL_GAP`` + 40 cycles, an allowance
+of the testbench's own. The specification gives the slot of such a gate
+cancel once it heads its session's offer, but not the cycle in which the
+sweep reads a given block, nor the L from which that read sees a cancel
+pending. For an order whose cancel becomes pending after the boundary, the
+testbench therefore cannot tell whether the sweep passed over it or its gate
+cancel took a slot and was dropped.
 
-* after a gate cancel dropped at L, whose slot and L leave no trace at the
-  ports, ``s_ord`` may stay held for ``SESSION_CANCEL_GAP`` + 40 cycles,
-* ``s_exe_tready`` may follow the count of waiting gate cancels sent again by
-  up to two cycles.
+A stall of ``s_exe`` is legal only in a cycle in which four or more gate
+cancels sent again wait for a slot, counted as the Refused cancel row of the
+specification counts them, from the cycle after the refusing report's L up to
+and including the cycle of the slot. A gate cancel sent again that is dropped
+at L shows no slot, so it counts as waiting from its report on.
+``gate_cancel_exec_hold`` has the venue refuse the client cancels of 12
+orders under an account kill, between fills on the same ``s_exe``, while
+sweep gate cancels at a ``SESSION_CANCEL_GAP`` of 80 hold the session's
+credits. ``s_exe`` is held in 520 cycles of the small build and 524 of the
+large build (``gate_cancel_exec_hold_large``), each with four or more gate
+cancels sent again waiting.
 
 Records open at a reset are not checked in ``reset_mid_traffic``,
 ``reset_mid_traffic_large`` and ``kill_reset_large`` (plusarg
@@ -130,7 +166,7 @@ venue back while gate cancels leave, and the mass cancel tests have the venue
 refuse no cancels. The venue answers and refuses during kills in
 ``kill_live_venue``, ``kill_account_live``, ``random_kill_live``, their large
 versions, ``kill_cancel_refused``, ``gate_cancel_replace_race``,
-``gate_cancel_refused`` and ``random_kill_mix``.
+``gate_cancel_refused``, ``gate_cancel_exec_hold`` and ``random_kill_mix``.
 
 Hash-table tests
 ----------------
@@ -147,8 +183,14 @@ that free outcome. Under busy traffic the condition under which
 there.
 
 ``eviction_lookup`` names every instrument while it is inserted into a loaded
-table. It passes, but it does not look up an instrument while an eviction
-chain moves it, so the cover point of that corner case is not hit by it.
+table. ``eviction_chain_lookup`` looks up instruments while eviction chains
+move them. It finds 13 instrument IDs that share both rows of the small
+build's instrument table, inserts 12 of them so that the two rows and the
+stash are full, and checks that the 13th is refused as full. Each of the 12 is
+then deleted and inserted again in turn for 48 rounds, so that every insert
+starts a chain through the other 11, while orders name the 12 back to back.
+The model expects every order on an instrument that the table holds to find
+it. The test hits ``c_lookup_during_eviction`` 17 times.
 
 Synthesis and layout
 --------------------
