@@ -134,22 +134,23 @@ module szp_kill_sweep
 
   assign can_match = (target_global || target_account_valid) ? '1 : target_sessions;
 
-  // Match the row that arrives
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    for (genvar c = 0; c < ROW_HANDLES; c++) begin : g_column
-      entry_t entry;
-      logic   live;
-      logic   targeted;
+  // Match the row that arrives. A loop over the handles, rather than a generate block per
+  // handle, keeps the simulation model of the 512 comparators small.
+  always_comb begin
+    entry_t entry;
+    logic   live;
+    logic   targeted;
 
-      assign entry = entry_t'(sweep_order[b][c*ENTRY_W+:ENTRY_W]);
+    for (int i = 0; i < STEP_HANDLES; i++) begin
+      entry = entry_t'(sweep_order[i/ROW_HANDLES][(i%ROW_HANDLES)*ENTRY_W+:ENTRY_W]);
       // Skip an order with a cancel pending, whose gate cancel L would drop
-      assign live = (entry.toggle ^ sweep_exec[b][c]) && !(entry.requested ^ sweep_answer[b][c]);
-      assign targeted = global_q || (account_valid_q && entry.account == account_q);
-      assign fresh_detail[b][c].account = entry.account;
-      assign fresh_detail[b][c].generation = entry.generation;
-
-      for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
-        assign fresh[s][b][c] = live && entry.session == SESSION_W'(s)
+      live = (entry.toggle ^ sweep_exec[i/ROW_HANDLES][i%ROW_HANDLES])
+          && !(entry.requested ^ sweep_answer[i/ROW_HANDLES][i%ROW_HANDLES]);
+      targeted = global_q || (account_valid_q && entry.account == account_q);
+      fresh_detail[i/ROW_HANDLES][i%ROW_HANDLES].account = entry.account;
+      fresh_detail[i/ROW_HANDLES][i%ROW_HANDLES].generation = entry.generation;
+      for (int s = 0; s < NUM_SESSIONS; s++) begin
+        fresh[s][i/ROW_HANDLES][i%ROW_HANDLES] = live && entry.session == SESSION_W'(s)
             && (targeted || sessions_q[s]);
       end
     end
