@@ -95,11 +95,13 @@ module szp_kill_sweep
   logic                                       arrive_valid;
   logic      [       ROW_W-1:0]               arrive_row;
   logic      [NUM_SESSIONS-1:0]               arrive_visit;
-  row_bits_t [NUM_SESSIONS-1:0]               fresh;
-  detail_t                                    fresh_detail    [BANKS][ROW_HANDLES];
+  logic      [STEP_HANDLES*ENTRY_W-1:0]       row_order;
+  logic      [    STEP_HANDLES-1:0]           row_exec;
+  logic      [    STEP_HANDLES-1:0]           row_answer;
+  logic      [NUM_SESSIONS-1:0][STEP_HANDLES-1:0] fresh;
 
   // Last row that arrived, shared by every session
-  detail_t                                    stored_detail   [BANKS][ROW_HANDLES];
+  detail_t                                    stored_detail   [STEP_HANDLES];
   logic                                       stored_valid;
   logic      [       ROW_W-1:0]               stored_row;
 
@@ -134,24 +136,31 @@ module szp_kill_sweep
 
   assign can_match = (target_global || target_account_valid) ? '1 : target_sessions;
 
-  // Match the row that arrives. A loop over the handles, rather than a generate block per
-  // handle, keeps the simulation model of the 512 comparators small.
-  always_comb begin
-    entry_t entry;
-    logic   live;
-    logic   targeted;
+  assign row_order  = sweep_order;
+  assign row_exec   = sweep_exec;
+  assign row_answer = sweep_answer;
 
-    for (int i = 0; i < STEP_HANDLES; i++) begin
-      entry = entry_t'(sweep_order[i/ROW_HANDLES][(i%ROW_HANDLES)*ENTRY_W+:ENTRY_W]);
-      // Skip an order with a cancel pending, whose gate cancel L would drop
-      live = (entry.toggle ^ sweep_exec[i/ROW_HANDLES][i%ROW_HANDLES])
-          && !(entry.requested ^ sweep_answer[i/ROW_HANDLES][i%ROW_HANDLES]);
-      targeted = global_q || (account_valid_q && entry.account == account_q);
-      fresh_detail[i/ROW_HANDLES][i%ROW_HANDLES].account = entry.account;
-      fresh_detail[i/ROW_HANDLES][i%ROW_HANDLES].generation = entry.generation;
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        fresh[s][i/ROW_HANDLES][i%ROW_HANDLES] = live && entry.session == SESSION_W'(s)
-            && (targeted || sessions_q[s]);
+  // Match the row that arrives, and give no match in a cycle without one. The loops over the
+  // handles stay loops in the simulation model, which keeps its compile small, and the match
+  // runs only in the cycles that use it.
+  always_comb begin
+    fresh = '0;
+    if (arrive_valid) begin
+      for (int i = 0; i < STEP_HANDLES; i++) begin
+        // The generation is kept with the stored row, not matched
+        /* verilator lint_off UNUSEDSIGNAL */
+        automatic entry_t entry;
+        /* verilator lint_on UNUSEDSIGNAL */
+        automatic logic   live;
+        automatic logic   targeted;
+
+        entry = entry_t'(row_order[i*ENTRY_W+:ENTRY_W]);
+        // Skip an order with a cancel pending, whose gate cancel L would drop
+        live = (entry.toggle ^ row_exec[i]) && !(entry.requested ^ row_answer[i]);
+        targeted = global_q || (account_valid_q && entry.account == account_q);
+        for (int s = 0; s < NUM_SESSIONS; s++) begin
+          fresh[s][i] = live && entry.session == SESSION_W'(s) && (targeted || sessions_q[s]);
+        end
       end
     end
   end
@@ -159,7 +168,9 @@ module szp_kill_sweep
   // Keep the last row for the sessions that hold matches in it
   always_ff @(posedge clk) begin
     if (arrive_valid) begin
-      stored_detail <= fresh_detail;
+      for (int i = 0; i < STEP_HANDLES; i++) begin
+        stored_detail[i] <= detail_t'(row_order[i*ENTRY_W+1+:$bits(detail_t)]);
+      end
     end
   end
 
@@ -296,7 +307,7 @@ module szp_kill_sweep
 
     // Move one match a cycle into the buffer while the held row is stored
     assign extract[s] = holding[s] && stored_here[s] && !buffer_full[s];
-    assign picked = stored_detail[pick_bank][pick_column];
+    assign picked = stored_detail[INDEX_W'({pick_bank, pick_column})];
 
     assign extract_handle[s] = HANDLE_W'({held_row[s], INDEX_W'({pick_bank, pick_column})});
 
