@@ -469,6 +469,15 @@ module tb_szp_kill
     if (done_event) done_events++;
   endtask
 
+  // Run idle cycles until the last orders have passed L
+  task automatic settle();
+    for (int count = 0; count < STAGE_LEDGER + 4; count++) begin
+      idle_inputs();
+      cycle_body();
+      step();
+    end
+  endtask
+
   // Write a kill in this cycle; the unit sees the register from the next one
   task automatic kill_global();
     global_killed = 1'b1;
@@ -552,11 +561,7 @@ module tb_szp_kill
       end
 
       // Let every order reach L, then kill
-      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-        idle_inputs();
-        cycle_body();
-        step();
-      end
+      settle();
       idle_inputs();
       case (kind)
         0: begin
@@ -587,11 +592,7 @@ module tb_szp_kill
       end
 
       // Let the background orders still on their way reach L
-      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-        idle_inputs();
-        cycle_body();
-        step();
-      end
+      settle();
       compare_offers($sformatf("round %0d", round));
 
       // Release the kill and let the cancelled orders go terminal
@@ -621,11 +622,7 @@ module tb_szp_kill
       new_order(index % NUM_SESSIONS, 3, NUM_HANDLES - 1 - 7 * index);
       step();
     end
-    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-      idle_inputs();
-      cycle_body();
-      step();
-    end
+    settle();
     expect_target(0, 0, 3);
     idle_inputs();
     account_command = 1'b1;
@@ -776,11 +773,7 @@ module tb_szp_kill
       new_order(index % NUM_SESSIONS, 5, index * 13 % NUM_HANDLES);
       step();
     end
-    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-      idle_inputs();
-      cycle_body();
-      step();
-    end
+    settle();
     idle_inputs();
     global_killed = 1'b1;
     step();
@@ -860,11 +853,7 @@ module tb_szp_kill
       if (handle >= 0) new_order(index % NUM_SESSIONS, (index % 3 == 0) ? 2 : 1, handle);
       step();
     end
-    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-      idle_inputs();
-      cycle_body();
-      step();
-    end
+    settle();
     $display("cycle %0d: %0d live orders", cycle, live.size());
 
     // Kill account 1
@@ -925,11 +914,7 @@ module tb_szp_kill
       $display("ERROR account still waiting after both sweeps");
       errors++;
     end
-    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-      idle_inputs();
-      cycle_body();
-      step();
-    end
+    settle();
     compare_offers("two kills");
     if (done_events != 1) begin
       $display("ERROR %0d done events for two kills that overlapped", done_events);
@@ -985,11 +970,7 @@ module tb_szp_kill
       if (handle >= 0) new_order(session, index % 5, handle);
       step();
     end
-    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-      idle_inputs();
-      cycle_body();
-      step();
-    end
+    settle();
     $display("cycle %0d: %0d live orders", cycle, live.size());
 
     // Kill sessions 0 and 1
@@ -1066,20 +1047,60 @@ module tb_szp_kill
         errors++;
       end
     end
-    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-      idle_inputs();
-      cycle_body();
-      step();
-    end
+    settle();
     compare_offers("two kills of session 0");
+  endtask
+
+  // Kill every session, drain, and check that the n-th gate cancel of session s starts by
+  // Tk + 320 + n * gap(s)
+  task automatic kill_all_and_check(string what, int limit);
+    int kill_cycle;
+    int counts[NUM_SESSIONS];
+
+    expect_target(1, 0, -1);
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      counts[s] = expected[s].size();
+      starts[s].delete();
+    end
+    idle_inputs();
+    kill_cycle = cycle;
+    kill_global();
+    step();
+    drain(what, limit);
+
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      automatic int gap = pace_gap + s * pace_step;
+      automatic int worst = -1_000_000;
+      automatic int worst_index = 0;
+      if (starts[s].size() != counts[s]) begin
+        $display("ERROR session %0d: %0d gate cancels started, model %0d", s, starts[s].size(),
+                 counts[s]);
+        errors++;
+      end
+      foreach (starts[s][index]) begin
+        automatic int late = starts[s][index] - (kill_cycle + 320 + (index + 1) * gap);
+        if (late > worst) begin
+          worst = late;
+          worst_index = index + 1;
+        end
+        if (late > 0) begin
+          $display("ERROR session %0d: gate cancel %0d starts at Tk+%0d, bound Tk+%0d", s,
+                   index + 1, starts[s][index] - kill_cycle, 320 + (index + 1) * gap);
+          errors++;
+        end
+      end
+      if (starts[s].size() != 0) begin
+        $display("session %0d: %0d gate cancels at gap %0d, first at Tk+%0d, closest to the bound is %0d at %0d cycles from it",
+                 s, starts[s].size(), gap, starts[s][0] - kill_cycle, worst_index, worst);
+      end
+    end
+    compare_offers(what);
   endtask
 
   // One session with hundreds of matches in one block and the others with a few, some of them
   // in the same block. Egress is paced at pace_gap, and the n-th gate cancel of every session
   // must start by Tk + 320 + n * pace_gap.
   task automatic run_cross();
-    int kill_cycle;
-    int counts[NUM_SESSIONS];
     drop_percent = 0;
     return_delay = 8;
     pace_gap = 6;
@@ -1106,52 +1127,10 @@ module tb_szp_kill
       if (handle >= 0) new_order(session, index % 7, handle);
       step();
     end
-    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-      idle_inputs();
-      cycle_body();
-      step();
-    end
+    settle();
     $display("cycle %0d: %0d live orders", cycle, live.size());
 
-    // Kill every session
-    expect_target(1, 0, -1);
-    for (int s = 0; s < NUM_SESSIONS; s++) begin
-      counts[s] = expected[s].size();
-      starts[s].delete();
-    end
-    idle_inputs();
-    kill_cycle = cycle;
-    kill_global();
-    step();
-    drain("global kill", 20_000);
-
-    // Check each session's starts against the bound
-    for (int s = 0; s < NUM_SESSIONS; s++) begin
-      automatic int worst = -1_000_000;
-      automatic int worst_index = 0;
-      if (starts[s].size() != counts[s]) begin
-        $display("ERROR session %0d: %0d gate cancels started, model %0d", s, starts[s].size(),
-                 counts[s]);
-        errors++;
-      end
-      foreach (starts[s][index]) begin
-        automatic int late = starts[s][index] - (kill_cycle + 320 + (index + 1) * pace_gap);
-        if (late > worst) begin
-          worst = late;
-          worst_index = index + 1;
-        end
-        if (late > 0) begin
-          $display("ERROR session %0d: gate cancel %0d starts at Tk+%0d, bound Tk+%0d", s,
-                   index + 1, starts[s][index] - kill_cycle, 320 + (index + 1) * pace_gap);
-          errors++;
-        end
-      end
-      if (starts[s].size() != 0) begin
-        $display("session %0d: %0d gate cancels, first at Tk+%0d, closest to the bound is %0d at %0d cycles from it",
-                 s, starts[s].size(), starts[s][0] - kill_cycle, worst_index, worst);
-      end
-    end
-    compare_offers("cross-session global kill");
+    kill_all_and_check("cross-session global kill", 20_000);
   endtask
 
   // Nine account kills written back to back, the ninth once the first sweep has started. At most
@@ -1176,11 +1155,7 @@ module tb_szp_kill
       if (handle >= 0) new_order(index % NUM_SESSIONS, accounts[index%9], handle);
       step();
     end
-    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-      idle_inputs();
-      cycle_body();
-      step();
-    end
+    settle();
     $display("cycle %0d: %0d live orders", cycle, live.size());
 
     previous = 0;
@@ -1410,8 +1385,6 @@ module tb_szp_kill
   // 12 and 15 cycles. The n-th gate cancel of session s must start by Tk + 320 + n * gap(s),
   // and each session's sweep must read its last block within the bound of the specification.
   task automatic run_spread();
-    int kill_cycle;
-    int counts[NUM_SESSIONS];
     drop_percent = 0;
     return_delay = 8;
     pace_gap = 6;
@@ -1430,49 +1403,10 @@ module tb_szp_kill
         if (handle >= 0) new_order($urandom_range(NUM_SESSIONS - 1), index % 16, handle);
         step();
       end
-      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-        idle_inputs();
-        cycle_body();
-        step();
-      end
+      settle();
       $display("cycle %0d: round %0d, %0d live orders", cycle, round, live.size());
 
-      expect_target(1, 0, -1);
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        counts[s] = expected[s].size();
-        starts[s].delete();
-      end
-      idle_inputs();
-      kill_cycle = cycle;
-      kill_global();
-      step();
-      drain($sformatf("round %0d global kill", round), 40_000);
-
-      for (int s = 0; s < NUM_SESSIONS; s++) begin
-        automatic int gap = pace_gap + s * pace_step;
-        automatic int worst = -1_000_000;
-        automatic int worst_index = 0;
-        if (starts[s].size() != counts[s]) begin
-          $display("ERROR session %0d: %0d gate cancels started, model %0d", s, starts[s].size(),
-                   counts[s]);
-          errors++;
-        end
-        foreach (starts[s][index]) begin
-          automatic int late = starts[s][index] - (kill_cycle + 320 + (index + 1) * gap);
-          if (late > worst) begin
-            worst = late;
-            worst_index = index + 1;
-          end
-          if (late > 0) begin
-            $display("ERROR session %0d: gate cancel %0d starts at Tk+%0d, bound Tk+%0d", s,
-                     index + 1, starts[s][index] - kill_cycle, 320 + (index + 1) * gap);
-            errors++;
-          end
-        end
-        $display("session %0d: %0d gate cancels at gap %0d, closest to the bound is %0d at %0d cycles from it",
-                 s, starts[s].size(), gap, worst_index, worst);
-      end
-      compare_offers($sformatf("round %0d", round));
+      kill_all_and_check($sformatf("round %0d global kill", round), 40_000);
 
       // Release and end every order before the next round
       idle_inputs();
@@ -1488,11 +1422,7 @@ module tb_szp_kill
           step();
         end
       end
-      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-        idle_inputs();
-        cycle_body();
-        step();
-      end
+      settle();
     end
   endtask
 
@@ -1538,11 +1468,7 @@ module tb_szp_kill
         if (handle >= 0 && index % 2 == 0) new_order($urandom_range(NUM_SESSIONS - 1), index % 8, handle);
         step();
       end
-      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-        idle_inputs();
-        cycle_body();
-        step();
-      end
+      settle();
       handles.delete();
       foreach (live[handle]) handles.push_back(handle);
       foreach (handles[index]) begin
@@ -1554,11 +1480,7 @@ module tb_szp_kill
         end
         step();
       end
-      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-        idle_inputs();
-        cycle_body();
-        step();
-      end
+      settle();
 
       // Refuse some of the cancels one cycle after their L, end some orders of both kinds, and
       // give a few of the ended handles to new orders
@@ -1601,11 +1523,7 @@ module tb_szp_kill
           freeing[cycle+1] = handles[index];
         step();
       end
-      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-        idle_inputs();
-        cycle_body();
-        step();
-      end
+      settle();
       foreach (pending[handle]) if (!live.exists(handle)) pending.delete(handle);
       for (int index = 0; index < 40; index++) begin
         automatic int handle = pick_handle(0, NUM_HANDLES - 1);
@@ -1614,11 +1532,7 @@ module tb_szp_kill
         if (handle >= 0) new_order($urandom_range(NUM_SESSIONS - 1), index % 8, handle);
         step();
       end
-      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-        idle_inputs();
-        cycle_body();
-        step();
-      end
+      settle();
 
       // Kill everything and expect gate cancels for the live orders with no cancel pending
       handles.delete();
@@ -1649,11 +1563,7 @@ module tb_szp_kill
         freeing[cycle+1] = handles[index];
         step();
       end
-      for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-        idle_inputs();
-        cycle_body();
-        step();
-      end
+      settle();
     end
   endtask
 
@@ -1692,11 +1602,7 @@ module tb_szp_kill
       if (handle >= 0 && index % 2 == 0) new_order(0, index % 8, handle);
       step();
     end
-    for (int settle = 0; settle < STAGE_LEDGER + 4; settle++) begin
-      idle_inputs();
-      cycle_body();
-      step();
-    end
+    settle();
     expect_target(1, 0, -1);
     sweep_expected = expected[0];
     expected[0].delete();
