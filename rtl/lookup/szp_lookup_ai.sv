@@ -51,6 +51,8 @@ module szp_lookup_ai
   localparam int unsigned ORDER = 0;
   localparam int unsigned EXEC = 1;
   localparam int unsigned RESERVE = (NUM_HANDLES >= 1024) ? 64 : NUM_HANDLES / 8;
+  localparam int unsigned PARK_DEPTH = 8;
+  localparam int unsigned LOAD_W = $clog2(PARK_DEPTH + 4);
 
   // Logical state of a key, as decided at L
   typedef struct packed {
@@ -99,7 +101,7 @@ module szp_lookup_ai
   logic [STASH_DEPTH-1:0][VALUE_W-1:0] unused_stash_value;
   logic [STASH_DEPTH-1:0][KEY_W-1:0] unused_stash_keys;
   logic [VALUE_W-1:0] unused_move_value;
-  logic [3:0] unused_parked;
+  logic [PARK_DEPTH-1:0] parked;
   logic unused_chain_read;
   logic [SIDX_W-1:0] unused_chain_read_sidx;
 
@@ -111,13 +113,20 @@ module szp_lookup_ai
   logic push_valid;
   logic [COUNT_W-1:0] free_count;
 
+  // Slot RAM writes that may still park a removal
+  logic [2:0] write_cycle;
+  logic [LOAD_W-1:0] write_load;
+  logic place_room;
+  logic move_room;
+
   szp_cuckoo_core #(
       .KEY_W(KEY_W),
       .VALUE_W(VALUE_W),
       .ROWS(ROWS),
       .LANES(2),
       .RESERVED(4),
-      .BUSY(2)
+      .BUSY(2),
+      .CAM_DEPTH(PARK_DEPTH)
   ) u_core (
       .clk              (clk),
       .rst              (rst),
@@ -139,7 +148,7 @@ module szp_lookup_ai
       .port_next        (port_next),
       .chain_enable     (1'b1),
       .chain_start_allow(1'b1),
-      .chain_block      (1'b0),
+      .chain_block      (!move_room),
       .events           (events),
       .stash_valid      (stash_valid),
       .stash_value      (unused_stash_value),
@@ -148,7 +157,7 @@ module szp_lookup_ai
       .chain_read       (unused_chain_read),
       .chain_read_sidx  (unused_chain_read_sidx),
       .move_value       (unused_move_value),
-      .parked           (unused_parked)
+      .parked           (parked)
   );
 
   szp_lookup_freelist #(
@@ -371,6 +380,34 @@ module szp_lookup_ai
     end
   end
 
+  // Budget the removals that can still park. A cycle that writes a slot RAM parks at most the one
+  // removal of that cycle, so the parked removals and the cycles with a RAM write already planned
+  // or announced must stay within the queue. Both lanes' new plans land in one cycle and take one
+  // unit, and a chain step takes one more.
+  always_comb begin
+    write_cycle[0] = events.move.valid;
+    write_cycle[1] = 1'b0;
+    write_cycle[2] = 1'b0;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (stage_plan[lane][LAST].valid && !stage_plan[lane][LAST].stash) write_cycle[0] = 1'b1;
+      if (stage_plan[lane][LEDGER+1].valid && !stage_plan[lane][LEDGER+1].stash) begin
+        write_cycle[1] = 1'b1;
+      end
+      if (stage_plan[lane][LEDGER].valid && !stage_plan[lane][LEDGER].stash) begin
+        write_cycle[2] = 1'b1;
+      end
+    end
+    write_load = '0;
+    for (int unsigned index = 0; index < PARK_DEPTH; index++) begin
+      write_load = write_load + LOAD_W'(parked[index]);
+    end
+    for (int unsigned cycle = 0; cycle < 3; cycle++) begin
+      write_load = write_load + LOAD_W'(write_cycle[cycle]);
+    end
+    place_room = 32'(write_load) < PARK_DEPTH;
+    move_room  = 32'(write_load) + 1 < PARK_DEPTH;
+  end
+
   // Plan inserts at S+9, execution lane first
   table_events_t plan_events;
   track_t [1:0] plan_track;
@@ -423,7 +460,7 @@ module szp_lookup_ai
     plan_events.remove.valid = 1'b0;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       plan_track[lane] = track(stage_track[lane][PLAN], plan_events);
-      plan_free[lane]  = ~plan_track[lane].occ;
+      plan_free[lane]  = place_room ? ~plan_track[lane].occ : '0;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         for (int unsigned stage = LEDGER; stage < LAST; stage++) begin
           for (int unsigned other = 0; other < 2; other++) begin
