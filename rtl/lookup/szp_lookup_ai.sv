@@ -424,6 +424,7 @@ module szp_lookup_ai
   logic own_match;
   logic ahead_order_need;
   logic ahead_order_stash;
+  logic [STASH_DEPTH-1:0] later_claimed;
   logic [SLOTS-1:0] exe_pick;
   logic [SLOTS-1:0] order_free;
   logic exe_take_ram;
@@ -475,10 +476,12 @@ module szp_lookup_ai
     end
 
     plan_claimed = '0;
+    later_claimed = stash_valid;
     for (int unsigned stage = LEDGER; stage <= LAST; stage++) begin
       for (int unsigned other = 0; other < 2; other++) begin
         if (stage_plan[other][stage].valid && stage_plan[other][stage].stash) begin
           plan_claimed[stage_plan[other][stage].sidx] = 1'b1;
+          if (stage > LEDGER) later_claimed[stage_plan[other][stage].sidx] = 1'b1;
         end
       end
     end
@@ -493,7 +496,9 @@ module szp_lookup_ai
     ahead_order_match_order = stage_valid[ORDER][LEDGER]
         && stage_key[ORDER][LEDGER] == stage_key[ORDER][PLAN];
     ahead_order_need = ledger_order_need;
-    ahead_order_stash = stage_plan[ORDER][LEDGER].valid && stage_plan[ORDER][LEDGER].stash;
+    // The order one ahead may itself have taken the entry of an accepted order
+    ahead_order_stash = stage_plan[ORDER][LEDGER].valid && stage_plan[ORDER][LEDGER].stash
+        && !later_claimed[stage_plan[ORDER][LEDGER].sidx];
 
     // Execution lane, assuming the order one ahead is accepted
     exe_need = stage_valid[EXEC][PLAN] && stage_fill[PLAN]

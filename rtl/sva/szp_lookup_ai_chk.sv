@@ -17,7 +17,9 @@ module szp_lookup_ai_chk
     input logic order_plan,
     input logic [1:0] write_valid,
     input logic [1:0][AI_INDEX_W-1:0] write_index,
-    input logic [COUNT_W-1:0] free_count
+    input logic [COUNT_W-1:0] free_count,
+    input logic park_add,
+    input logic park_room
 );
 
   // A free names the pair of the slot's execution lane
@@ -35,6 +37,10 @@ module szp_lookup_ai_chk
 
   // The free count stays in range
   assert property (@(posedge clk) disable iff (rst) 32'(free_count) <= NUM_HANDLES);
+
+  // Parked removals never overflow
+  assert property (@(posedge clk) disable iff (rst) park_add |-> park_room)
+  else $error("szp_lookup_ai: parked removal queue overflow");
 
   // Rows are in range
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
@@ -59,5 +65,7 @@ bind szp_lookup_ai szp_lookup_ai_chk #(
     .order_plan (stage_plan[0][STAGE_LEDGER].valid),
     .write_valid(write_valid),
     .write_index(write_index),
-    .free_count (free_count)
+    .free_count (free_count),
+    .park_add   (u_core.u_writes.cam_add),
+    .park_room  (u_core.u_writes.cam_free_found)
 );

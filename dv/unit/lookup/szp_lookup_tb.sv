@@ -141,6 +141,9 @@ module szp_lookup_tb
     coid_key_t late_key;
     bit silent_end;
     int unsigned silent_handle;
+    bit want_free;
+    bit fresh_ord;
+    bit fresh_exe;
   } slot_t;
 
   slot_t ring[RING];
@@ -208,6 +211,9 @@ module szp_lookup_tb
     s.late_key = 0;
     s.silent_end = 0;
     s.silent_handle = 0;
+    s.want_free = 0;
+    s.fresh_ord = 0;
+    s.fresh_exe = 0;
     return s;
   endfunction
   longint cycle;
@@ -243,6 +249,29 @@ module szp_lookup_tb
   int unsigned load_peak;
   int unsigned cover_parks;
   int unsigned cover_budget_denials;
+  int unsigned pair_parked_peak;
+  int unsigned pair_load_peak;
+  int unsigned pair_parks;
+  int unsigned pair_budget_denials;
+  int unsigned allowed_capacity_positions;
+  int unsigned allowed_exe_full;
+  int unsigned pair_quiet_run;
+  int unsigned pair_frees_since_quiet;
+
+  // Pair churn on one slot RAM
+  int unsigned park_phase;
+  longint park_next[SESSIONS];
+  pair_t park_held[$];
+  pair_t park_recent[$];
+  pair_t park_sweep[$];
+  bit park_freed[pair_t];
+  bit park_row_used[int unsigned];
+  int unsigned park_target;
+  int unsigned park_frees;
+  int unsigned park_inserts;
+  int unsigned park_stale_lookups;
+  bit [63:0] park_coid;
+
   int unsigned deletes_sent;
   int unsigned lookups_checked;
   int unsigned commands_done;
@@ -580,6 +609,11 @@ module szp_lookup_tb
       s.slot_valid = !init_busy && cycle % 6 < SESSIONS;
     end
     s.session = 2'(session);
+    if (scenario == "park" && park_phase != 0) begin
+      park_slot(s);
+      ring[cycle%RING] = s;
+      return;
+    end
     if (s.slot_valid && plan_queue.size() > 0 && plan_queue[0].session == session
         && cycle - last_order[session] >= 6 && cycle - last_exe[session] >= 6) begin
       plan_t plan;
@@ -807,6 +841,13 @@ module szp_lookup_tb
           allowed_capacity_coid++;
         end
       end
+      if (lookup.ord_reason[combination] == REASON_CAPACITY_POSITIONS
+          && ring[at].exp_reason[combination] == REASON_NONE && scenario == "park"
+          && pair_refusal_allowed()) begin
+        // The specification lets a new entry be refused while removals wait
+        ring[at].exp_reason[combination] = REASON_CAPACITY_POSITIONS;
+        allowed_capacity_positions++;
+      end
       if (lookup.ord_reason[combination] != ring[at].exp_reason[combination]) begin
         error($sformatf(
               "verdict %0d: %0d, expected %0d (pair %h/%h)",
@@ -819,6 +860,11 @@ module szp_lookup_tb
       end
     end
     ring[at].seen_exe_full = lookup.exe_position_full;
+    if (lookup.exe_position_full && !ring[at].exp_exe_full && scenario == "park"
+        && pair_refusal_allowed()) begin
+      ring[at].exp_exe_full = 1;
+      allowed_exe_full++;
+    end
     if (lookup.exe_position_full != ring[at].exp_exe_full) begin
       error($sformatf(
             "position full %0d, expected %0d", lookup.exe_position_full, ring[at].exp_exe_full));
@@ -917,7 +963,7 @@ module szp_lookup_tb
 
     // Free the report's pair now and then
     hash_update.ai_free_valid = 1'b0;
-    if (s.exe_valid && s.exe_reason == REASON_NONE && chance(free_percent)) begin
+    if (s.exe_valid && s.exe_reason == REASON_NONE && (s.want_free || chance(free_percent))) begin
       pair_t pair;
       pair = {s.exe_account, s.exe_instrument};
       if (pair_present(pair)) begin
@@ -943,9 +989,11 @@ module szp_lookup_tb
     int unsigned exe_index;
     bit ord_hit;
     int unsigned ord_index;
+    bit ord_alloc;
     if (cycle < 10) return;
     at = (cycle - 10) % RING;
     s = ring[at];
+    ord_alloc = 0;
     exe_pair = {s.exe_account, s.exe_instrument};
     ord_pair = {s.account, s.instrument};
 
@@ -1053,6 +1101,7 @@ module szp_lookup_tb
           end
           pair_model[ord_pair] = index;
           index_owner[index]   = ord_pair;
+          ord_alloc = 1;
         end
       end else if (lookup.ord_ai_write_valid) begin
         error("order row without an entry");
@@ -1072,6 +1121,16 @@ module szp_lookup_tb
         coid_model[key] = '{handle: 16'(handle), generation: order_ctx.generation};
       end
     end
+
+    // Track frees since the last quiet run for the waiting-removals rule
+    if (s.free_request || exe_alloc || ord_alloc) begin
+      pair_quiet_run = 0;
+      if (s.free_request) pair_frees_since_quiet++;
+    end else begin
+      pair_quiet_run++;
+      if (pair_quiet_run >= 16) pair_frees_since_quiet = 0;
+    end
+    if (scenario == "park") park_ledger(s, exe_alloc, ord_alloc);
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -1102,6 +1161,12 @@ module szp_lookup_tb
     end
     deletes_sent += hash_update.coid_delete_valid;
     cover_parks += dut.u_coid.u_core.u_writes.cam_add;
+    if ($countones(dut.u_ai.parked) > pair_parked_peak) begin
+      pair_parked_peak = $countones(dut.u_ai.parked);
+    end
+    if (dut.u_ai.write_load > pair_load_peak) pair_load_peak = dut.u_ai.write_load;
+    pair_parks += dut.u_ai.u_core.u_writes.cam_add;
+    pair_budget_denials += !dut.u_ai.place_room && (dut.u_ai.exe_need || (|dut.u_ai.order_need));
     cover_budget_denials += dut.u_coid.plan_need && !dut.u_coid.place_room;
     if (dut.u_coid.write_load > load_peak) load_peak = dut.u_coid.write_load;
 
@@ -1944,6 +2009,152 @@ module szp_lookup_tb
     if (seen_capacity_coid == 0) error("collide: no order was refused for capacity");
   endtask
 
+  // Pair churn on one slot RAM. Every live pair has a way-0 row of its own, so each new entry
+  // is placed in position 0 of way 0 and each free removes from that RAM too.
+
+  function automatic bit pair_refusal_allowed();
+    return pair_frees_since_quiet >= 5;
+  endfunction
+
+  function automatic int unsigned park_row(pair_t pair);
+    return spec_row({48'd0, pair}, 0, HANDLE_ROWS);
+  endfunction
+
+  // Pick a pair whose way-0 row no live pair uses
+  function automatic pair_t fresh_pair();
+    pair_t pair;
+    do begin
+      pair = {16'($urandom()), $urandom()};
+    end while (park_row_used.exists(park_row(pair)) || pair_present(pair) || park_freed.exists(pair));
+    park_row_used[park_row(pair)] = 1;
+    return pair;
+  endfunction
+
+  // Fill a slot by the slot rule, each session completing a record every six cycles
+  task automatic park_slot(ref slot_t s);
+    pair_t pair;
+    if (!s.slot_valid || cycle < park_next[s.session] + 1) return;
+    park_next[s.session] += 6;
+    park_coid++;
+    s.ord_valid = 1;
+    s.coid = park_coid;
+    s.exe_valid = 1;
+
+    // Look freed pairs up again after the churn
+    if (park_phase == 2) begin
+      if (park_sweep.size() == 0) begin
+        s.ord_valid = 0;
+        s.exe_valid = 0;
+        return;
+      end
+      s.ord_type = TYPE_CANCEL;
+      s.accept_mode = 2;
+      {s.account, s.instrument} = park_sweep.pop_front();
+      if (park_sweep.size() > 0) {s.exe_account, s.exe_instrument} = park_sweep.pop_front();
+      else {s.exe_account, s.exe_instrument} = {s.account, s.instrument};
+      return;
+    end
+
+    // Open a new pair on the order lane, or look up a pair freed a moment ago
+    if (park_recent.size() > 0 && chance(15)) begin
+      s.ord_type = TYPE_CANCEL;
+      s.accept_mode = 2;
+      {s.account, s.instrument} = park_recent[random_below(park_recent.size())];
+      park_stale_lookups++;
+    end else begin
+      s.ord_type = TYPE_REPLACE;
+      s.accept_mode = 1;
+      {s.account, s.instrument} = fresh_pair();
+      s.fresh_ord = 1;
+    end
+
+    // Close the oldest pair, or open one with a fill
+    if (park_held.size() > 0 && chance(park_held.size() > park_target ? 90 : 25)) begin
+      pair = park_held.pop_front();
+      {s.exe_account, s.exe_instrument} = pair;
+      s.want_free = 1;
+    end else begin
+      {s.exe_account, s.exe_instrument} = fresh_pair();
+      s.fill = 1;
+      s.fresh_exe = 1;
+    end
+  endtask
+
+  // Follow the slot's pairs at L
+  task automatic park_ledger(slot_t s, bit exe_alloc, bit ord_alloc);
+    pair_t exe_pair;
+    pair_t ord_pair;
+    exe_pair = {s.exe_account, s.exe_instrument};
+    ord_pair = {s.account, s.instrument};
+    if (s.fresh_exe) begin
+      if (exe_alloc) begin
+        park_held.push_back(exe_pair);
+        park_inserts++;
+      end else begin
+        park_row_used.delete(park_row(exe_pair));
+      end
+    end
+    if (s.fresh_ord) begin
+      if (ord_alloc) begin
+        park_held.push_back(ord_pair);
+        park_inserts++;
+      end else begin
+        park_row_used.delete(park_row(ord_pair));
+      end
+    end
+    if (s.want_free) begin
+      if (pair_present(exe_pair)) begin
+        error($sformatf("pair %h not freed", exe_pair));
+      end else begin
+        park_frees++;
+        park_freed[exe_pair] = 1;
+        park_row_used.delete(park_row(exe_pair));
+        park_recent.push_back(exe_pair);
+        if (park_recent.size() > 64) void'(park_recent.pop_front());
+      end
+    end
+  endtask
+
+  task automatic run_park();
+    longint started;
+    random_traffic = 0;
+    if (!$value$plusargs("held=%d", park_target)) park_target = 160;
+    while (init_busy) step();
+    $display("park: %0d cycles of pair churn on one slot RAM, about %0d pairs held", run_cycles,
+             park_target);
+    started = cycle;
+    for (int session = 0; session < SESSIONS; session++) park_next[session] = cycle + session;
+    park_coid = 64'h4000_0000;
+    park_phase = 1;
+    while (cycle - started < run_cycles) begin
+      step();
+      if ((cycle - started) % 5000 == 0) begin
+        $display("park: cycle %0d, %0d opened, %0d freed, %0d held, queue peak %0d, %0d denials",
+                 cycle, park_inserts, park_frees, park_held.size(), pair_parked_peak,
+                 pair_budget_denials);
+      end
+    end
+    park_phase = 0;
+    drain(40);
+
+    // Look every freed and held pair up again
+    foreach (park_freed[pair]) park_sweep.push_back(pair);
+    foreach (park_held[index]) park_sweep.push_back(park_held[index]);
+    $display("park: looking up %0d pairs at cycle %0d", park_sweep.size(), cycle);
+    park_phase = 2;
+    while (park_sweep.size() > 0) step();
+    park_phase = 0;
+    drain(40);
+
+    $display("park: %0d opened, %0d freed, %0d lookups of fresh frees, %0d parks, queue peak %0d",
+             park_inserts, park_frees, park_stale_lookups, pair_parks, pair_parked_peak);
+    $display("park: budget peak %0d, %0d plans held off the slot RAMs, %0d refusals and %0d full reports allowed",
+             pair_load_peak, pair_budget_denials, allowed_capacity_positions, allowed_exe_full);
+    if (park_frees < run_cycles / 4) error("park: fewer frees than one in four cycles");
+    if (pair_parked_peak < 5) error("park: the removal queue did not fill past four");
+    if (pair_budget_denials == 0) error("park: no new entry was held off the slot RAMs");
+  endtask
+
   task automatic run_delete();
     string part;
     random_traffic = 0;
@@ -2067,6 +2278,7 @@ module szp_lookup_tb
       "full": run_full();
       "full_rate": run_full_rate();
       "collide": run_collide();
+      "park": run_park();
       default: error({"unknown scenario ", scenario});
     endcase
 
