@@ -98,10 +98,12 @@ module szp_cuckoo_writes
       cam_superseded[index] = cam_superseded[index] && cam_valid[index];
     end
 
-    // Drain one parked removal per idle RAM
+    // Drain one parked removal per idle RAM. A superseded removal needs no test here, because
+    // the write that overtakes it holds its RAM, and leaving out the row compare keeps the
+    // write address short.
     cam_drain = '0;
     for (int unsigned index = 0; index < CAM_DEPTH; index++) begin
-      if (!init_valid && cam_valid[index] && !cam_superseded[index] && !drain_used[slot_of(
+      if (!init_valid && cam_valid[index] && !drain_used[slot_of(
               cam_way[index], cam_pos[index]
           )]) begin
         cam_drain[index] = 1'b1;
