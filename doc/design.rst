@@ -575,6 +575,62 @@ eight and a removal that finds the queue full.
        ``CAPACITY_COID`` verdict, each allowed by the rule of the interface
        specification
 
+The positions table places a new pair in the first free position of its two
+buckets, way 0 first, so in a lightly loaded table nearly every pair sits in
+way 0, position 0, and pairs that open and close meet on that RAM even without
+chosen keys. L can allocate two pairs and free one in a cycle, and the inserts
+and the removal of one slot reach the slot RAMs together at L+2. A parked
+removal drains only in a cycle in which its RAM has no other write, so four
+sessions that open a pair in every slot and close one in most of them keep it
+parked and fill any queue.
+
+The positions queue holds eight removals and has a budget of its own. The two
+inserts of a slot reach the RAMs in one cycle, in which they can park only that
+cycle's removal, so this budget counts cycles instead of inserts: the parked
+removals, plus one for each of the next three cycles with a slot RAM write (a
+RAM insert planned at S+10, S+11 or S+12, or the chain move of this cycle).
+
+* The new pairs of a slot are placed in slot RAMs at S+9 only while the budget
+  is below eight. Otherwise both lanes plan stash entries, and a lane that
+  finds the stash full is refused with ``CAPACITY_POSITIONS`` (an order) or
+  reports the table full (a fill).
+* The chain decides a step only while the budget is below seven.
+
+The budget is formed from registers and reaches the plans as a mask on the
+free positions, ahead of the position encoders. With one session the table
+frees at most one pair in six cycles and every RAM has a cycle without a write
+in any six, so at most two removals wait and the budget is never reached. After
+16 cycles without a free or an allocation the queue is empty, because the chain
+moves at most in every third cycle and eight removals need at most eight idle
+cycles of a RAM. The rule of the interface specification follows from these
+two facts.
+
+An order that finds no room may take the stash entry planned by the order one
+ahead, which is free only if that order is rejected. It does not take it when
+an order further ahead, or the stash itself, holds that entry, because the
+order one ahead may have taken it the same way. The stash use that the budget
+brings exposed this case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Traffic
+     - Result
+   * - ``lookup_park_small``
+     - small, unit
+     - every live pair has a way-0 row of its own, found from the row hash, so
+       every insert and every free meets way 0, position 0; four sessions at
+       the full rate of the slot rule for 20,000 cycles, an order opening a
+       pair and a report closing the oldest pair or opening one with a fill in
+       every record slot
+     - 11,716 pairs opened, 11,541 freed, 6,610 removals parked, up to eight
+       at once, budget at eight, 2,789 plans held off the RAMs, 3,902 order
+       verdicts (of the four per slot) and 219 fills refused for capacity, each
+       allowed by the rule of the interface specification; every freed pair
+       misses and every held pair hits when looked up again
+
 Cancels, gate cancels with their zero COID included, look up their COID and
 pair but change no table.
 

@@ -1159,16 +1159,30 @@ A new order is refused with ``CAPACITY_COID`` only in one of these cases:
   cycles before the order's ledger stage.
 
 A new order or a replace that needs a new account-instrument entry is refused
-with ``CAPACITY_POSITIONS`` when the count rule of `Exposure`_ says so, and
-otherwise only when at least eight other entries in use share a row with its
-pair. A fill that needs a new entry finds the table full only when every one
-of the ``NUM_HANDLES`` entries is in use, which only fills can bring about
-because orders leave the last 64 to them, or when at least eight other entries
-in use share a row with its pair. An entry counts as in use from the ledger
-stage that allocates it until three cycles after the ledger stage that frees it,
-and the execution report of the same slot comes first. A fill that finds the
-table full changes no account-instrument entry and carries anomaly bit 6 (see
-`Audit record`_).
+with ``CAPACITY_POSITIONS`` only in one of these cases:
+
+* The count rule of `Exposure`_ says so.
+* At least eight other entries in use share a row with its pair.
+* Removals are waiting. As in the COID table, the removal of a freed entry
+  waits when a new entry is written to its RAM in the same cycle, and while
+  five or more removals wait the gate can place new entries in the stash
+  instead. The order can then be refused when the stash is full. This case
+  needs at least five entries to have been freed, before the order's ledger
+  stage, since the last run of 16 cycles in which no ledger stage freed or
+  allocated an entry. With one session the table frees at most one entry in
+  six cycles, and this case does not occur.
+
+A fill that needs a new entry finds the table full only in one of these cases:
+
+* Every one of the ``NUM_HANDLES`` entries is in use, which only fills can
+  bring about because orders leave the last 64 to them.
+* At least eight other entries in use share a row with its pair.
+* Removals are waiting, under the same condition as for an order.
+
+An entry counts as in use from the ledger stage that allocates it until three
+cycles after the ledger stage that frees it, and the execution report of the
+same slot comes first. A fill that finds the table full changes no
+account-instrument entry and carries anomaly bit 6 (see `Audit record`_).
 
 Reference prices
 ----------------

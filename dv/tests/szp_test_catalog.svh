@@ -223,6 +223,10 @@ class szp_test_catalog;
         szp_test_counters_clear_race test = new(env);
         return test;
       end
+      "positions_churn": begin
+        szp_test_positions_churn test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -12,6 +12,7 @@ package szp_test_pkg;
   `include "szp_test_epochs.svh"
   `include "szp_test_corners.svh"
   `include "szp_test_capacity.svh"
+  `include "szp_test_positions.svh"
   `include "szp_test_system.svh"
   `include "szp_test_traffic.svh"
   `include "szp_test_models.svh"
