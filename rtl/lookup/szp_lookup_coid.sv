@@ -343,6 +343,8 @@ module szp_lookup_coid
   track_t plan_track;
   logic [SLOTS-1:0] plan_free;
   logic [STASH_DEPTH-1:0] plan_claimed;
+  logic [STASH_DEPTH-1:0] later_claimed;
+  logic ahead_stash;
   logic [STASH_DEPTH-1:0] plan_stash;
   logic plan_inplace;
   target_t plan_target;
@@ -368,12 +370,18 @@ module szp_lookup_coid
     end
 
     plan_claimed = '0;
+    later_claimed = stash_valid;
     for (int unsigned stage = PLAN + 1; stage <= LAST; stage++) begin
       if (stage_plan[stage].valid && stage_plan[stage].stash) begin
         plan_claimed[stage_plan[stage].sidx] = 1'b1;
+        if (stage > PLAN + 1) later_claimed[stage_plan[stage].sidx] = 1'b1;
       end
     end
     plan_stash = ~stash_valid & ~plan_claimed;
+
+    // The order one ahead may itself have taken the entry of an accepted order
+    ahead_stash = stage_plan[PLAN+1].valid && stage_plan[PLAN+1].stash
+        && !later_claimed[stage_plan[PLAN+1].sidx];
 
     // Count free positions per bucket
     for (int unsigned way = 0; way < WAYS; way++) begin
@@ -411,7 +419,7 @@ module szp_lookup_coid
       for (int sidx = STASH_DEPTH - 1; sidx >= 0; sidx--) begin
         if (plan_stash[sidx]) plan_target.sidx = SIDX_W'(sidx);
       end
-    end else if (stage_plan[PLAN+1].valid && stage_plan[PLAN+1].stash) begin
+    end else if (ahead_stash) begin
       // Take the entry of the order one ahead, which is free only if that order is rejected
       plan_target.valid = 1'b1;
       plan_target.stash = 1'b1;
@@ -423,7 +431,7 @@ module szp_lookup_coid
     for (int unsigned combination = 0; combination < 4; combination++) begin
       logic fits;
       fits = (place_room && (|plan_free)) || (|plan_stash)
-          || (combination[0] == 1'b0 && stage_plan[PLAN+1].valid && stage_plan[PLAN+1].stash);
+          || (combination[0] == 1'b0 && ahead_stash);
       if (plan_inplace) fits = plan_track.loc.kind == LOC_STASH || place_room;
       verdict[combination] = (plan_need && !fits) ? REASON_CAPACITY_COID : REASON_NONE;
     end
