@@ -92,6 +92,40 @@ same text, a row whose text is gone leaves the table, and later draws only
 add rows. The survivors that are waived are listed with their reasons in
 ``dv/mutants_waived.tsv``, and ``make formal`` proves each of them equivalent.
 
+Planted queue faults
+~~~~~~~~~~~~~~~~~~~~
+
+Three more deliberate test bugs show that the overflow assertions of the
+parked removals fire. Each was applied by hand to a copy of the tree, and the
+test was built and run there with ``scripts/run_tests.py --only``. The copy
+was then run again with ``+verilator+error+limit+6`` so that the assertions
+after the first one are listed too. The time is the simulation time of the
+10-unit clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault on the copy
+     - Test
+     - Assertions that fire
+   * - Positions budget removed (``place_room`` and ``move_room`` tied high),
+       queue of eight
+     - ``lookup_park_small``
+     - at 87,045 both ``szp_cuckoo_core: removal queue overflow`` and
+       ``szp_lookup_ai: parked removal queue overflow``
+   * - Positions budget removed and queue of four, the design before the
+       budget
+     - ``lookup_park_small``
+     - at 86,455 the same two
+   * - COID budget removed (``place_room`` and ``move_room`` tied high)
+     - ``lookup_collide_small``
+     - at 134,575 ``szp_lookup_coid: removal budget of 9 exceeds the queue``,
+       then at 134,615 ``szp_cuckoo_core: removal queue overflow`` and
+       ``szp_lookup_coid: parked removal queue overflow``
+
+The same tests pass on the tree itself. The whole-tree builds of the top-level
+testbench were not planted.
+
 Gate cancels in the testbench
 -----------------------------
 
@@ -145,6 +179,18 @@ whose row is shared by eight other entries, because the model does not follow
 that free outcome. Under busy traffic the condition under which
 ``CAPACITY_COID`` is allowed is often true, so the check of that reject is weak
 there.
+
+``positions_churn`` opens and closes pairs of 8 accounts and 16 instruments at
+the full rate of one session, with new orders, late fills, cancels, rejects and
+fills. The instruments are chosen so that every pair has a way-0 row of its
+own, which places every entry in way 0, position 0 and makes every free a
+removal from that RAM. ``lookup_park_small`` does the same in the lookup unit
+at the full rate of four sessions. It allows a ``CAPACITY_POSITIONS`` verdict
+or a full report beyond the count rule only under the waiting-removals rule of
+the specification, which is true for most of that run, so the check of those
+outcomes is weak there. Its main checks are the lookups: every pair freed
+during the run is looked up again, some of them within a few slots, and every
+freed and held pair is looked up after the run.
 
 ``eviction_lookup`` names every instrument while it is inserted into a loaded
 table. It passes, but it does not look up an instrument while an eviction
