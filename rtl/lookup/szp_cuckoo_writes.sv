@@ -98,17 +98,20 @@ module szp_cuckoo_writes
       cam_superseded[index] = cam_superseded[index] && cam_valid[index];
     end
 
-    // Drain one parked removal per idle RAM. A superseded removal needs no test here, because
-    // the write that overtakes it holds its RAM, and leaving out the row compare keeps the
-    // write address short.
-    cam_drain = '0;
+    // Drain one parked removal per idle RAM, the first of its RAM in queue order. A superseded
+    // removal needs no test here, because the write that overtakes it holds its RAM. Both
+    // choices keep the row compare and the queue order off the write address.
     for (int unsigned index = 0; index < CAM_DEPTH; index++) begin
-      if (!init_valid && cam_valid[index] && !drain_used[slot_of(
-              cam_way[index], cam_pos[index]
-          )]) begin
-        cam_drain[index] = 1'b1;
-        drain_used[slot_of(cam_way[index], cam_pos[index])] = 1'b1;
+      logic behind;
+      behind = 1'b0;
+      for (int unsigned other = 0; other < index; other++) begin
+        if (cam_valid[other] && cam_way[other] == cam_way[index]
+            && cam_pos[other] == cam_pos[index]) begin
+          behind = 1'b1;
+        end
       end
+      cam_drain[index] = !init_valid && cam_valid[index] && !behind
+          && !drain_used[slot_of(cam_way[index], cam_pos[index])];
     end
 
     // Select the write of each port
