@@ -630,6 +630,11 @@ brings exposed this case.
        verdicts (of the four per slot) and 219 fills refused for capacity, each
        allowed by the rule of the interface specification; every freed pair
        misses and every held pair hits when looked up again
+   * - ``lookup_park_large``
+     - large, unit
+     - the same
+     - 11,738 pairs opened, 11,566 freed, 6,619 removals parked, up to eight
+       at once, 2,941 plans held off the RAMs
 
 Cancels, gate cancels with their zero COID included, look up their COID and
 pair but change no table.
@@ -953,8 +958,18 @@ ps after buffering (199 failing endpoints, -5,263.1 ps as mapped). The failing
 paths then start at the insert key register and pass the key compare of a
 keyed retry's removal on their way to the staged write address of a slot RAM,
 the parked removals and ``lookup.ord_reason``. That compare is now made a cycle
-early, and the positions plans leave out their own cycle's removal, but
-neither change has been timed yet.
+early, and the positions plans leave out their own cycle's removal.
+
+With both of those changes, the positions budget and its queue of eight, the
+unit has -274.5 ps after buffering (212 failing endpoints, -4,956.9 ps as
+mapped). 206 of the failing endpoints are the COID table's, on paths from the
+keyed retry's stage register to the staged write address of a slot RAM, the
+parked removals and ``lookup.ord_reason``. The other six are the positions
+table's, at -9.1 ps from the chain move's valid register through the drain of
+the parked removals to the staged write address of slot RAM 0. The drain was
+then changed to pick the first parked removal of an idle RAM from the queue
+order alone, without the claims of the entries ahead of it, and that change
+has not been timed.
 
 Audit and counters
 ------------------

@@ -3,22 +3,44 @@
 // Pairs with way-0 rows of their own open and close at full rate, so that every new entry and
 // every removal meets way 0, position 0 of the positions table
 class szp_test_positions_churn extends szp_test;
+  bit seen_freed[u64_t];
+  bit held[u64_t];
+  int opened;
+  int freed;
+  int reopened;
+  bit done;
+
   function new(szp_tb_env env);
     super.new(env);
   endfunction
+
+  // Follow the model's entries to count frees and reopened pairs
+  task follow_entries();
+    while (!done) begin
+      u64_t gone[$];
+      foreach (held[key]) if (!env.model.entries.exists(key)) gone.push_back(key);
+      foreach (gone[k]) begin
+        held.delete(gone[k]);
+        seen_freed[gone[k]] = 1;
+        freed++;
+      end
+      foreach (env.model.entries[key]) begin
+        if (!held.exists(key)) begin
+          held[key] = 1;
+          opened++;
+          if (seen_freed.exists(key)) reopened++;
+        end
+      end
+      env.wait_cycles(1);
+    end
+  endtask
 
   task run();
     int records = 6000;
     int accounts = 8;
     int rows = env.num_handles / 4;
     bit taken[int];
-    bit seen_freed[u64_t];
-    bit held[u64_t];
     u64_t chosen[$];
-    int opened = 0;
-    int freed = 0;
-    int reopened = 0;
-    bit done = 0;
     void'($value$plusargs("records=%d", records));
     bring_up(accounts, 256);
 
@@ -58,27 +80,9 @@ class szp_test_positions_churn extends szp_test;
 
     step($sformatf("%0d records on %0d pairs of %0d instruments", records, accounts * chosen.size(),
                    chosen.size()));
+    done = 0;
     fork
-      begin
-        // Follow the model's entries to count frees and reopened pairs
-        while (!done) begin
-          u64_t gone[$];
-          foreach (held[key]) if (!env.model.entries.exists(key)) gone.push_back(key);
-          foreach (gone[k]) begin
-            held.delete(gone[k]);
-            seen_freed[gone[k]] = 1;
-            freed++;
-          end
-          foreach (env.model.entries[key]) begin
-            if (!held.exists(key)) begin
-              held[key] = 1;
-              opened++;
-              if (seen_freed.exists(key)) reopened++;
-            end
-          end
-          env.wait_cycles(1);
-        end
-      end
+      follow_entries();
     join_none
     env.random_traffic(1, records);
     env.wait_quiet();
