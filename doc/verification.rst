@@ -190,7 +190,10 @@ or a full report beyond the count rule only under the waiting-removals rule of
 the specification, which is true for most of that run, so the check of those
 outcomes is weak there. Its main checks are the lookups: every pair freed
 during the run is looked up again, some of them within a few slots, and every
-freed and held pair is looked up after the run.
+freed and held pair is looked up after the run. ``positions_churn`` is listed as a known
+issue: it frees 438 pairs in 6,000 records, short of its own target of one
+free in ten records, because live orders and filled positions keep most pairs
+open. The model matched every output of that run.
 
 ``eviction_lookup`` names every instrument while it is inserted into a loaded
 table. It passes, but it does not look up an instrument while an eviction
