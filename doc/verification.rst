@@ -96,8 +96,12 @@ Planted faults
 --------------
 
 A bound checker that no mutant reaches is shown to fire by running a test on a
-copy of the tree with one planted fault. The fault is never applied to the
-product.
+copy of the tree with one planted fault. These are deliberate test bugs,
+applied by hand to a copy and never to the product. Each test was built and
+run on the copy with ``scripts/run_tests.py --only``, and then run again with a
+higher ``+verilator+error+limit`` so that the assertions after the first one
+are listed too. The times are simulation times of the 10-unit clock. The same
+tests pass on the tree itself.
 
 .. list-table::
    :header-rows: 1
@@ -115,6 +119,25 @@ product.
        ``szp_kill_chk`` fail in the same cycle. The runner stops at the first
        failed assertion, which is one of ``szp_kill_chk``, so all three were
        seen in a run of the same binary with ``+verilator+error+limit+20``
+   * - ``szp_lookup_ai_chk``, ``szp_cuckoo_core_chk``
+     - positions budget removed (``place_room`` and ``move_room`` tied high),
+       queue of eight
+     - ``lookup_park_small``: at 87,045 both "removal queue overflow" of
+       ``szp_cuckoo_core`` and "parked removal queue overflow" of
+       ``szp_lookup_ai``
+   * - ``szp_lookup_ai_chk``, ``szp_cuckoo_core_chk``
+     - positions budget removed and queue of four, the design before the
+       budget
+     - ``lookup_park_small``: the same two at 86,455
+   * - ``szp_lookup_coid_chk``, ``szp_cuckoo_core_chk``
+     - COID budget removed (``place_room`` and ``move_room`` tied high)
+     - ``lookup_collide_small``: at 134,575 "removal budget of 9 exceeds the
+       queue" of ``szp_lookup_coid``, then at 134,615 "removal queue overflow"
+       of ``szp_cuckoo_core`` and "parked removal queue overflow" of
+       ``szp_lookup_coid``
+
+The lookup faults were planted in the unit testbench, not in a whole-tree
+build of the top-level testbench.
 
 Gate cancels in the testbench
 -----------------------------
@@ -181,6 +204,21 @@ whose row is shared by eight other entries, because the model does not follow
 that free outcome. Under busy traffic the condition under which
 ``CAPACITY_COID`` is allowed is often true, so the check of that reject is weak
 there.
+
+``positions_churn`` opens and closes pairs of 8 accounts and 16 instruments at
+the full rate of one session, with new orders, late fills, cancels, rejects and
+fills. The instruments are chosen so that every pair has a way-0 row of its
+own, which places every entry in way 0, position 0 and makes every free a
+removal from that RAM. ``lookup_park_small`` does the same in the lookup unit
+at the full rate of four sessions. It allows a ``CAPACITY_POSITIONS`` verdict
+or a full report beyond the count rule only under the waiting-removals rule of
+the specification, which is true for most of that run, so the check of those
+outcomes is weak there. Its main checks are the lookups: every pair freed
+during the run is looked up again, some of them within a few slots, and every
+freed and held pair is looked up after the run. ``positions_churn`` is listed as a known
+issue: it frees 438 pairs in 6,000 records, short of its own target of one
+free in ten records, because live orders and filled positions keep most pairs
+open. The model matched every output of that run.
 
 ``eviction_lookup`` names every instrument while it is inserted into a loaded
 table. ``eviction_chain_lookup`` looks up instruments while eviction chains
