@@ -19,9 +19,11 @@ set_input_delay -max [expr {0.25 * $period}] -clock clk -reference_pin $referenc
 set_output_delay -max [expr {0.25 * $period}] -clock clk -reference_pin $reference $outputs
 
 # Hold at the ports
-# The neighbouring register's clock is taken to arrive 100 ps after this
-# unit's. An input therefore changes no earlier than 100 ps after the clock at
-# this unit's registers, and an output must hold until 100 ps after it.
+# The driving unit carries the hold budget of a connection. Every output must
+# hold until 100 ps after the clock at this unit's registers, and every input is
+# taken to change no earlier than 100 ps after it, so the two ends of a
+# connection between units meet. The skew between the trees of two units is
+# not covered by this budget.
 set_input_delay -min 100.0 -clock clk -reference_pin $reference $inputs
 set_output_delay -min -100.0 -clock clk -reference_pin $reference $outputs
 
