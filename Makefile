@@ -13,7 +13,7 @@ WAIVERS    := rtl/lint/waivers.vlt
 # slang waiver: a width cast written for parameterized sizes is a no-op in some builds
 SLANG_WAIVERS := -Wno-useless-cast
 
-.PHONY: lint elab test coverage test-long synth ram-tables pnr gate-sim model mutants formal clean
+.PHONY: lint elab test coverage test-long synth ram-tables pnr gate-sim gate-test model mutants formal clean
 
 # Lint every build with both tools. The RAM macro view gets slang only, because
 # Verilator takes minutes over thousands of macro instances.
@@ -114,6 +114,20 @@ gate-sim:
 	$(PYTHON) dv/gate/gate_sim.py --top $(UNIT) --out $(abspath $(BUILD))/gate/$(UNIT) \
 	  --netlist $(PNR_RESULTS)/1_2_yosys.v --rtlil $(PNR_RESULTS)/1_1_yosys_canonicalize.rtlil \
 	  --cycles $(GATE_CYCLES) --seed $(GATE_SEED)
+
+# Run a top-level test of the small build in Verilator with the unit's
+# synthesized netlist and the platform's cell models in place of its RTL, where
+# the unit's parameters match those of its flow run
+GATE_TESTS  ?= accept_basic
+GATE_PARAMS  = $(shell sed -n 's/^UNIT_PARAMS_$(UNIT) *= *//p' syn/config.mk)
+
+gate-test:
+	$(if $(UNIT),,$(error UNIT is not set, for example UNIT=szp_framer))
+	$(if $(FLOW_HOME),,$(error FLOW_HOME is not set))
+	$(PNR_FLOW) synth
+	$(PYTHON) dv/gate/gate_test.py --unit $(UNIT) --netlist $(PNR_RESULTS)/1_2_yosys.v \
+	  --params "$(GATE_PARAMS)" $(addprefix --test ,$(GATE_TESTS)) \
+	  --out $(abspath $(BUILD))/gate-test/$(UNIT) --jobs $(JOBS)
 
 model:
 	scripts/run_model.sh $(BUILD)/model
