@@ -242,7 +242,9 @@ def main():
     obj = out / "obj"
     binary = obj / test.top
     binary.unlink(missing_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "--build-jobs", str(args.jobs), "--top-module", test.top,
+    command = ["verilator", *VERILATOR_FLAGS, *run_tests.SPLIT_FLAGS,
+               "--output-groups", str(run_tests.OUTPUT_GROUPS[test.build]),
+               "--build-jobs", str(args.jobs), "--top-module", test.top,
                "-Mdir", str(obj), "-o", test.top, "-f", str(file_list)]
     print(f"gate-test: building {test.top} ({test.build}) with {len(lines)} list entries", flush=True)
     start = time.monotonic()
