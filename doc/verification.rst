@@ -221,12 +221,71 @@ The SDC measures every port delay from the clock at one of the unit's own
 registers (``-reference_pin``), because a neighbouring unit's registers hang on
 the same clock tree and see the same latency, not the ideal edge. Each input
 and output gets a quarter of the period as maximum delay. The minimum input
-delay is 100 ps and the minimum output delay is -100 ps. Note that one
-register is the reference, so the spread of the unit's own clock tree falls on
-its port paths. Hold repair after clock tree synthesis and global route may
-add buffers up to 40 % of the instances (``syn/szp_pnr_hold.tcl``), because
-the decision's wide registered outputs take about 1,700 hold buffers, past the
-flow's own limit of 20 %.
+delay is 100 ps and the minimum output delay is -100 ps, so the driving unit
+carries the hold budget of a connection and the two ends of a connection
+meet. The skew between the clock trees of two units is not covered by this
+budget. Note that one register is the reference, so the spread of the unit's
+own clock tree falls on its port paths.
+
+A registered output gets about 65 ps of its 100 ps from its flop and wire at
+the fast corner, so every output bit takes three or four hold buffers. Hold
+repair after clock tree synthesis and global route may therefore add as many
+buffers as the unit has instances (``syn/szp_pnr_hold.tcl``), where the flow
+allows 20 %. The framer's 491 output bits took 1,749 buffers and stopped the
+run at 40 %. Repair aims at 5 ps of hold slack (``HOLD_SLACK_MARGIN``),
+because nothing repairs hold after detailed route.
+
+Run a unit with ``make pnr UNIT=<module>``. ``scripts/pnr_check.py`` then
+times the routed design at both corners with the extracted wires, counts the
+nets without a wire and reads the router's DRC count, and it fails the target
+on any unrouted net, any DRC violation, any negative slack or any missing
+figure. The run time is the sum of the flow's stage times. The runs of this
+release are listed below, with slack in ps and area in um^2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and run
+     - Cells
+     - Area
+     - Macros
+     - Setup WC / BC
+     - Hold WC / BC
+     - Unrouted nets
+     - DRC
+     - Run time
+     - Result
+   * - ``szp_framer``, hold buffers up to 40 %
+     - 2,067 as synthesized
+     -
+     - 0
+     -
+     - -8.7 when repair stopped
+     -
+     -
+     - 7 min to CTS
+     - stopped in clock tree synthesis at the buffer limit after 1,125 hold
+       buffers
+   * - ``szp_framer``, hold buffers up to 100 %, 5 ps hold margin
+     - 4,582
+     - 512.1
+     - 0
+     - +991.2 / +1,140.4
+     - +96.3 / -0.3
+     - 0 of 4,434
+     - 0
+     - 79 min
+     - failed on hold at BC
+
+Both framer runs shared one machine with about 20 other runnable processes,
+and detailed route took 58 of the 79 minutes. The second run placed 1,749 hold
+buffers in clock tree synthesis and 23 after global route, which left +4.7 ps
+of hold slack at global route. After detailed route the worst hold path runs
+from the ``out.rec[4]`` register through four buffers to its port. The
+reference register's clock arrives 1.9 ps after the launching register's, so
+the unit's own clock spread is charged against the output hold budget, and the
+extracted wires took the rest of the margin. ``szp_issue``, ``szp_rate`` and
+``szp_decision`` were not run with this SDC.
 
 ``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
 Verilog with the platform's cell models, from unknown values through reset,
@@ -236,3 +295,20 @@ it before mapping, on the same random inputs for ``GATE_CYCLES`` cycles (4,000
 by default) with a reset halfway, and every output bit that the RTL knows must
 match in every cycle. A copy of the decision's netlist with three AND2 cells
 turned into OR2 cells failed this check with 239 mismatches in 400 cycles.
+
+``make gate-test UNIT=<module>`` runs top-level tests of the small build in
+Verilator with the unit's synthesized netlist and the platform's unmodified
+RVT cell models in place of its RTL (``dv/gate/gate_test.py``). The netlist
+takes the instances whose parameters match those of the unit's flow run, and
+every other instance keeps the RTL under a new name, with its checker bound to
+it. Each test is built and judged as in ``make test``, without coverage, and
+the target fails unless at least one instance took the netlist.
+``GATE_TESTS`` names the tests (``accept_basic`` by default). The netlist's
+instances carry no checker, so only the scoreboard watches them.
+
+Verilator 5.052 builds the platform's cell models, including the flops'
+sequential UDP tables, and a flop built from them follows its D input. The
+framer's netlist (2,067 cells) with its wrapper and the RTL of a second framer
+passes a Verilator lint. The top-level test itself has not been run with a
+netlist in this release, because its build did not fit in the time and memory
+left on the shared machine.
