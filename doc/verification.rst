@@ -307,8 +307,9 @@ the target fails unless at least one instance took the netlist.
 instances carry no checker, so only the scoreboard watches them.
 
 Verilator 5.052 builds the platform's cell models, including the flops'
-sequential UDP tables, and a flop built from them follows its D input. The
-framer's netlist (2,067 cells) with its wrapper and the RTL of a second framer
-passes a Verilator lint. The top-level test itself has not been run with a
-netlist in this release, because its build did not fit in the time and memory
-left on the shared machine.
+sequential UDP tables. With the framer's netlist (2,067 cells, default
+parameters) the order framer of session 0 takes the netlist, the execution and
+reference framers keep the RTL, and ``accept_basic`` passes with its 6 orders
+accepted (``make gate-test UNIT=szp_framer``, a build of 525 s). No other unit
+or test has been run this way, and no netlist with a planted fault has been
+run through it.
