@@ -310,6 +310,7 @@ Verilator 5.052 builds the platform's cell models, including the flops'
 sequential UDP tables. With the framer's netlist (2,067 cells, default
 parameters) the order framer of session 0 takes the netlist, the execution and
 reference framers keep the RTL, and ``accept_basic`` passes with its 6 orders
-accepted (``make gate-test UNIT=szp_framer``, a build of 525 s). No other unit
-or test has been run this way, and no netlist with a planted fault has been
-run through it.
+accepted (``make gate-test UNIT=szp_framer``, a build of 525 s). A copy of
+the netlist with its first three AND2 cells turned into OR2 cells failed the
+same test, where the scoreboard found a reject that matched no record. No
+other unit or test has been run this way.
