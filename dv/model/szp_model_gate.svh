@@ -85,6 +85,10 @@ class szp_gate_model;
   szp_model_rows entry_rows;
   longint last_ledger;
 
+  // Ledger cycles at which entries were freed or allocated, for the waiting-removals rule
+  longint entry_event_cycles[$];
+  bit entry_event_freed[$];
+
   // Independent sums for the invariants
   wide_t fill_quantity[u64_t];
   wide_t fill_notional[int];
@@ -137,6 +141,8 @@ class szp_gate_model;
     gone_cycles.delete();
     gone_coid.delete();
     terminal_cycles.delete();
+    entry_event_cycles.delete();
+    entry_event_freed.delete();
     if (coid_rows == null) coid_rows = new(num_handles / 4);
     if (entry_rows == null) entry_rows = new(num_handles / 4);
     coid_rows.clear();
@@ -597,7 +603,7 @@ class szp_gate_model;
     longint ledger = txn.slot + LEDGER_STAGE;
     if (rec.msg_type == TYPE_NEW && coid_refusal_free(txn.session, rec.coid, ledger))
       add_unique(reasons, REASON_CAPACITY_COID);
-    if (!entries.exists(pair) && entries_sharing(pair, ledger) >= 8)
+    if (!entries.exists(pair) && (entries_sharing(pair, ledger) >= 8 || removals_may_wait(ledger)))
       add_unique(reasons, REASON_CAPACITY_POSITIONS);
   endfunction
 
@@ -636,6 +642,7 @@ class szp_gate_model;
     int handle;
     int rates[8];
     reason_count[reason]++;
+    last_ledger = txn.slot + LEDGER_STAGE;
 
     // Every framed record draws on its buckets, whatever its decision
     if (txn.frame_reason == REASON_NONE) begin
@@ -753,8 +760,34 @@ class szp_gate_model;
       entry.net = 0;
       entries[key] = entry;
       entry_rows.add({32'd0, key});
+      entry_event(last_ledger, 0);
     end
     return entries[key];
+  endfunction
+
+  // Record a free or an allocation of an entry at a ledger cycle
+  function void entry_event(longint ledger, bit freed);
+    entry_event_cycles.push_back(ledger);
+    entry_event_freed.push_back(freed);
+    while (entry_event_cycles.size() > 4096) begin
+      void'(entry_event_cycles.pop_front());
+      void'(entry_event_freed.pop_front());
+    end
+  endfunction
+
+  // A new entry may go to the stash and find it full while removals wait, which needs at least
+  // five entries freed before the ledger stage since the last run of 16 cycles with no free or
+  // allocation at a ledger stage
+  function bit removals_may_wait(longint ledger);
+    int freed = 0;
+    longint later = ledger;
+    for (int k = entry_event_cycles.size() - 1; k >= 0; k--) begin
+      if (entry_event_cycles[k] >= ledger) continue;
+      if (later - entry_event_cycles[k] > 16) break;
+      if (entry_event_freed[k]) freed++;
+      later = entry_event_cycles[k];
+    end
+    return freed >= 5;
   endfunction
 
   // Free every flat entry, taking its net notional out of the gross
@@ -772,6 +805,7 @@ class szp_gate_model;
       entries.delete(flat[k]);
       entry_rows.remove({32'd0, flat[k]});
       left_table({32'd0, flat[k]}, 0, last_ledger);
+      entry_event(last_ledger, 1);
     end
   endfunction
 
