@@ -148,7 +148,7 @@ case yet.
    * - C-1
      - ``.ci/run`` pinned to two cores took 119 minutes, because every testbench was built twice (once with coverage) as one C++ file, and every mutant rebuilt its whole testbench and ran its test to the end.
      - major
-     - One build with assertions and coverage serves ``make test`` and ``make coverage``, Verilator's C++ is split into files that compile side by side and that ccache reuses, and a mutant run stops at its first failing check. The two-core time has not yet been measured to the end.
+     - One build with assertions and coverage serves ``make test`` and ``make coverage``, Verilator's C++ is split into files that compile side by side and that ccache reuses, and a mutant run stops at its first failing check. Measured to the end on two pinned cores of a loaded machine, the tree before the kill sweep change took 7,404 s, of which the test stage took 5,738 s (100 CPU minutes of builds and 125 of test runs), so the aim is not met.
      - ``.ci/run`` (stage times in the README)
    * - C-2
      - ``random_kill_live`` stopped sending the gate cancels of session kill #18 for 884 cycles. Its sweep found about 500 orders whose gate cancels of an earlier kill the venue had not answered, and each took a slot and a credit until L dropped it.
@@ -178,8 +178,8 @@ case yet.
    * - C-7
      - The exposure forwarding proof is bounded at 15 cycles and reaches one active slot ahead of L.
      - major
-     - No fix yet. An induction with invariants that tie the pipeline to a serial ledger did not finish its step.
-     - ``exposure_forwarding`` (bounded), ``szp_exposure_proof_chk`` in every top-level test
+     - The proof is split into reservation, released notional and net notional tasks. The reservation is proven to 16 cycles in ``make formal``, which reaches the two active slots ahead in all four accept combinations, and the other two to 15 cycles there and to 16 in ``make formal-long``. A copy with the slot-two-ahead select taken from three ahead fails in cycle 15, which 15 cycles would miss. Forwarding from three to seven slots ahead needs 22 cycles and is checked in simulation only, and the induction still does not finish.
+     - ``exposure_order``, ``exposure_release_15``, ``exposure_net_15``, ``exposure_release`` and ``exposure_net`` (``make formal-long``), ``szp_exposure_proof_chk`` in every top-level test
    * - C-8
      - The refused-cancel candidate passed from the execution lane to the kill unit on flat ports.
      - minor
@@ -188,10 +188,25 @@ case yet.
    * - C-9
      - ``eviction_lookup`` was taken out of the suite without a record of what it found.
      - minor
-     - It passes on the current tree at four seeds and on the tree where it was added, and it is back in the suite. It does not look up an instrument while a chain moves it, so that corner case is still not hit.
-     - ``eviction_lookup``
+     - It passes on the current tree at four seeds and on the tree where it was added, and it is back in the suite. A new test chooses 13 instrument IDs against the hash that share both rows, fills the rows and the stash, and deletes and reinserts them while orders name all of them, so orders meet chain moves.
+     - ``eviction_lookup``, ``eviction_chain_lookup`` (``c_lookup_during_eviction`` hit 17 times)
    * - C-10
      - The positions table queues up to four waiting removals with no budget, so pairs closed at full rate with keys chosen against the hash could overflow it and lose a removal. Found by reading the RTL.
      - major
-     - No fix yet.
-     - Not written
+     - The queue holds eight and a budget counts the parked removals and the cycles with a slot RAM write in the next three. New entries go to the stash while the budget is full, and the capacity rule gives the refusal this can bring, with its bound.
+     - ``lookup_park_small`` and ``lookup_park_large`` (every insert and free on one slot RAM at the four-session rate, queue up to eight, every freed pair looked up again), the overflow assertion of ``szp_lookup_ai_chk`` shown firing on copies without the budget, ``positions_churn`` (a known issue: its traffic frees too few pairs)
+   * - C-11
+     - With positions entries sent to the stash, an order with no room could take the stash entry of the order one ahead while an accepted order further ahead already held it, so two keys shared one stash entry.
+     - critical
+     - The take-over is refused while a later stage or the stash holds the entry, in the positions and the COID tables.
+     - ``lookup_park_small`` (the core checker caught the shared entry), no test reaches the COID case
+   * - C-12
+     - The large top-level testbench took 20 CPU minutes and over 7 GB to compile, nearly all in one generated function of the kill sweep's match of 512 handles for four sessions.
+     - major
+     - The match is a loop over the handles that runs only in cycles with a summary row arriving, so Verilator keeps it as a loop.
+     - ``kill_unit_*``, the kill tests of both builds, ``.ci/run`` (build times in its log)
+   * - C-13
+     - The testbench allowed an ``s_exe`` stall up to two cycles after the count of waiting gate cancels sent again, and no test stalled ``s_exe`` at all.
+     - minor
+     - Each stall is checked against the count in its own cycle, and a directed test stalls ``s_exe`` behind gate cancels after refused cancels.
+     - ``gate_cancel_exec_hold``, ``gate_cancel_exec_hold_large``

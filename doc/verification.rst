@@ -87,9 +87,10 @@ bugs: ``make mutants`` applies each to a copy of the tree, builds that test's
 testbench with the flags of ``make test`` and runs the test. A run stops at
 its first failing check, and only a failing check of the test counts as a
 kill. A build error or a wall-clock time-out is no kill, and the testbench's
-cycle watchdog is one. A row whose line text has moved is relocated to the
-same text, a row whose text is gone leaves the table, and later draws only
-add rows. The survivors that are waived are listed with their reasons in
+cycle watchdog is one. ``make mutants`` reports a row whose line no longer
+holds its old text as "line gone" and fails. If the text has only moved, the
+row's line number is changed by hand to the line that holds it, a row whose
+text is gone leaves the table, and later draws only add rows. The survivors that are waived are listed with their reasons in
 ``dv/mutants_waived.tsv``, and ``make formal`` proves each of them equivalent.
 
 Planted faults
