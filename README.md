@@ -40,7 +40,7 @@ Software uses `sw/szp_regs.h`.
 
 - Framing per stream with one reject per malformed record and the 6-cycle completion spacing.
 - Slot issue with a fixed 20-cycle decision latency on every session.
-- Cuckoo hash tables for instruments, client order IDs and account-instrument pairs, with eviction engines, stashes, software instrument commands and a removal budget that keeps the COID removal queue from overflowing whatever the keys. The hash functions are specified.
+- Cuckoo hash tables for instruments, client order IDs and account-instrument pairs, with eviction engines, stashes, software instrument commands and removal budgets that keep the COID and positions removal queues from overflowing whatever the keys. The hash functions are specified.
 - Static checks: tick size by multiplicative inverse, maximum quantity, exact 96-bit notional, price collar by cross-multiplication, restricted, halted, missing and stale reference price.
 - Exposure per account and per account-instrument pair, with check and reserve at one stage, forwarding across all sessions and a precompute for the four accept outcomes of the two slots ahead.
 - Order state with handles, generations, replace and cancel pending, late, over- and unattributed fills.
@@ -50,7 +50,7 @@ Software uses `sw/szp_regs.h`.
 - Audit stream of one record per decision, gate cancel, flagged report and commit, two records per beat, with no record lost.
 - Per-account counters split by lane.
 - RAM wrappers with a tiled ASAP7 macro view whose staged write enables are reset.
-- SymbiYosys proofs of the FIFO, the free lists, the egress queue, the audit FIFO, the epoch stamp and reads, exposure forwarding (bounded) and the two waived mutants. The exposure, epoch, egress queue and audit FIFO properties are also concurrent assertions in checkers bound into every top-level test.
+- SymbiYosys proofs of the FIFO, the free lists, the egress queue, the audit FIFO, the epoch stamp and reads, exposure forwarding in three bounded tasks and the two waived mutants. The exposure, epoch, egress queue and audit FIFO properties are also concurrent assertions in checkers bound into every top-level test.
 
 ## Running
 
@@ -66,6 +66,7 @@ needs Debian's `rumur`.
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint/waivers.vlt` and the Makefile |
 | `make elab` | Yosys on both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | The SymbiYosys proofs and equivalence checks of `formal/` |
+| `make formal-long` | The two exposure proofs at 16 cycles that take too long for CI, before each release |
 | `make test` | Every test of `dv/tests.list`, built once per testbench with assertions and coverage |
 | `make coverage` | Line, branch and cover-point figures of the last `make test`, per build and per unit |
 | `make mutants` | The deliberate test bugs of `dv/mutants.tsv`, each applied to a copy and run against its test |
@@ -73,52 +74,54 @@ needs Debian's `rumur`.
 | `make synth` | Each unit of each build synthesized and timed on ASAP7 in its own Yosys process |
 | `make pnr` | The OpenROAD flow on the units of `PNR_UNITS`, with `syn/config.mk` and `syn/szp_pnr.sdc` |
 | `make gate-sim UNIT=<module>` | A unit's netlist from unknown values through reset, then beside its RTL |
+| `make gate-test UNIT=<module>` | Top-level tests of the small build with the unit's netlist in place of its RTL |
 | `make model` | The two Murphi models of `model/` |
 
 ## Measured results
 
-Figures from runs on this tree (the merge of this release's branches, commit
-`efb2036` and the model fix after it) on a shared 8-core machine, unless a row
-says otherwise. How each was measured is in `doc/verification.rst`.
+Figures from runs on this tree on a shared 8-core machine, unless a row says
+otherwise. How each was measured is in `doc/verification.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Decision latency over every decision of every top-level test | 20 and 20 cycles | 20 and 20 over the 118 top-level tests | `make test` |
+| Decision latency over every decision of every top-level test | 20 and 20 cycles | 20 and 20 over the 122 top-level tests | `make test` |
 | Backpressure, four sessions back to back, 20,000 orders with commits | none | 0 cycles, 20,000 orders and 19,984 reports in 30,932 cycles (`throughput_20k`) | `make test` |
-| The same over 200,000 orders | none | not run on this tree | `make test-long` |
+| The same over 200,000 orders | none | 0 cycles, 200,000 orders and 199,889 reports in 300,066 cycles with 221 commits, latency 20 and 20 (`throughput_200k`) | `make test-long` |
 | First record governed by a commit | completes at Tc+8 | Tc+8, also for a commit in a record's fourth beat (`commit_boundary`, `commit_fourth_beat`) | `make test` |
 | Commits while `m_aud` stalls | Tc+8, no audit record lost | 112 commits, 76 under the audit hold, each at Tc+8, every record in order (`commit_audit_stall`) | `make test` |
 | Mass cancel of 1,000 orders over four sessions | within 6,000 cycles | Tk+1,675 to the last beat (`mass_cancel_spread`) | `make test` |
 | Mass cancel of 1,000 orders on one session | within 6,000 cycles | Tk+6,061 (small), Tk+6,175 (large), known issue 1 | `make test` |
-| Kills with the venue answering, refusing and refusing again | every order of the target closed, bounds met | `random_kill_live` and `random_kill_live_large` pass (1,383 and 4,376 gate cancels, 54 and 374 of them after refused cancels), and the venue's six refusals of one order's cancel in `gate_cancel_refused` are answered by six gate cancels | `make test` |
+| Kills with the venue answering, refusing and refusing again | every order of the target closed, bounds met | `random_kill_live` and `random_kill_live_large` pass (1,383 and 4,376 gate cancels, 54 and 374 of them after refused cancels), the venue's six refusals of one order's cancel in `gate_cancel_refused` are answered by six gate cancels, and `gate_cancel_exec_hold` holds `s_exe` in 520 cycles behind gate cancels after refused cancels | `make test` |
 | Open orders before the first `CAPACITY_COID`, four sessions at full rate | 65,536 | 65,536 (`table_capacity`) | `make test` |
-| Formal proofs | every proof passes | 13 of 13, 700 s on two cores beside other runs | `make formal` |
-| RTL coverage per build | 90 % of lines and of branches, every cover point | 98.9 % of lines and 98.8 % of branches in each build, no exclusion; 57 of 58 cover points, `c_lookup_during_eviction` a listed known miss (known issue 9) | `make coverage` |
-| Mutants | every row killed or waived | 38 of 40 killed (21 rows in control logic, 19 in data), M020 and M027 survive and are waived, each proven equivalent by `make formal`; 11 rows whose lines moved were relocated to the same text | `make mutants` |
+| Top-level and unit tests | every expect-pass test passes | 235 of 238 pass, the other 3 are known issues 1 and 9 | `make test` |
+| Formal proofs | every proof passes | 15 of 15 in 428 s on two cores (exposure forwarding bounded, known issue 8) | `make formal` |
+| RTL coverage per build | 90 % of lines and of branches, every cover point | 98.9 % of lines and 98.9 % of branches in the large build, 99.0 % and 98.9 % in the small, no exclusion; 58 of 58 cover points | `make coverage` |
+| Mutants | every row killed or waived | 38 of 40 killed (21 rows in control logic, 19 in data), M020 and M027 survive and are waived, each proven equivalent by `make formal`; M030 was moved to the line its text moved to | `make mutants` |
 | Lint, both builds | clean | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| Clock per unit after buffering, slow corner, small build | no negative slack at 2,560 ps | Met by 12 of the 16 unit instances on the tree at the start of this release (`szp_exec` worst at +10.4 ps); exposure, configuration, order table and lookup not finished. On this tree `szp_exec` +30.6 ps, `szp_order_table` -54.1 ps (known issue 2), `szp_lookup` untimed (known issue 3) | `make synth-units-small` |
-| Clock per unit after buffering, slow corner, large build | no negative slack at 2,560 ps | Met by the 10 unit instances that finished on the tree at the start of this release (`szp_exec` worst at +94.1 ps), the other units not timed (known issue 4) | `make synth-units-large` |
-| `.ci/run` on two cores | under 120 minutes, aim 30 | lint 87 s, elab 134 s and formal 773 s on two pinned cores of the loaded machine, on a tree before the last merges; the test stage was not timed to the end (known issue 13) | `bash .ci/run` |
-| Layout of single units | routed, no DRC, no negative slack at WC and BC | no unit passed with the current SDC, known issue 14 | `make pnr` |
-| Gate-level netlist against its RTL, 4,000 random cycles with a reset | every known output bit equal | `szp_framer`, `szp_decision`, `szp_issue`, `szp_egress` and `szp_rate` pass | `make gate-sim` |
+| `.ci/run` | under 120 minutes on two cores, aim 30 | 2,243 s on the 8-core machine (lint 42 s, elab 111 s, formal 428 s, test 1,324 s, coverage 14 s, mutants 324 s); 7,404 s on two pinned cores of the loaded machine for the tree at the start of this release, before the kill sweep change took 702 CPU seconds off the large testbench's build (known issue 13) | `bash .ci/run` |
+| Clock per unit after buffering, slow corner, small build | no negative slack at 2,560 ps | `szp_kill` +430.8 ps and `szp_order_table` -54.1 ps (known issue 2) with this tree's RTL, `szp_lookup` -274.5 ps before its last drain change (known issue 3); `szp_exec` +30.6 ps and 10 other unit instances met on earlier trees | `make synth-unit-small` |
+| Clock per unit after buffering, slow corner, large build | no negative slack at 2,560 ps | `szp_audit` +846.0 ps (58,068 cells, 377 macros) and `szp_config` +685.9 ps (49,457 cells, 540 macros) on this release's starting tree, 10 other unit instances met on an earlier tree (`szp_exec` +94.1 ps), the rest not timed (known issue 4) | `make synth-unit-large` |
+| Layout of single units | routed, no DRC, no negative slack at WC and BC | `szp_framer`: 4,582 cells, 512.1 um^2, every net routed, 0 DRC, setup +991.2 / +1,140.4 ps and hold +96.3 / -0.3 ps at WC / BC, 79 min (known issue 14) | `make pnr` |
+| Gate-level netlist against its RTL, 4,000 random cycles with a reset | every known output bit equal | `szp_framer`, `szp_decision`, `szp_issue`, `szp_egress` and `szp_rate` passed on earlier trees, not rerun on this one | `make gate-sim` |
+| A top-level test with a unit's netlist | passes | `accept_basic` passes with the order framer's netlist | `make gate-test` |
 
 ## Known issues
 
 1. `mass_cancel_single` and `mass_cancel_single_large` miss 6,000 cycles, because 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves.
-2. The clock is not met in every unit: `szp_order_table` is at -54.1 ps with 120 failing endpoints (`make synth-unit-small`), because a same-slot report's product reaches a 97-bit zero test in one stage.
-3. `szp_lookup` was at -271.5 ps with 199 failing endpoints before its last two changes, which are untimed, because a retried delete's key compare sat behind the insert key register.
-4. The large build's order table, lookup, exposure, configuration, kill and audit units and the small build's order table, lookup, exposure and configuration units have not been timed on this tree, because each takes up to an hour on the shared machine.
+2. The clock is not met in `szp_order_table`, best -54.1 ps with 120 failing endpoints after buffering (`make synth-unit-small`) after two attempts, because a same-slot report's product reaches a 97-bit zero test in one stage (a rework of that stage measured -110 ps to -290 ps and is not in this tree).
+3. The clock is not met in `szp_lookup`: -274.5 ps with 212 failing endpoints after buffering, 206 of them on the COID table's keyed retry and 6 on the positions table's drain at -9.1 ps, on this tree before its last drain simplification, which is untimed, because the retry's key compare and the drain sit in one stage before the slot RAM write address.
+4. The large build's order table, lookup, exposure and kill units and the small build's exposure and configuration units have not been timed on this tree, because each takes one to several hours and up to 13 GB in one Yosys process (the large kill unit was stopped for memory).
 5. The whole-block paths of the last whole-block run (positions table into exposure -206.4 ps and into the decision -107.4 ps, execution lane into configuration -153.5 ps and into lookup -3.1 ps) were reworked but not timed again, because no whole-block run was made.
-6. A tiled RAM's read address reaches its tiles in the cycle it is presented, because registered copies would need the address a cycle earlier in every reader, and its margin is measured without wire delay.
-7. The positions table's queue of four waiting removals has no budget, so pairs closed at full rate with keys chosen against the hash could overflow it and lose a removal (found by reading the RTL, no test).
-8. The exposure forwarding proof is bounded to 15 cycles (one active slot ahead), because the induction step did not finish; the egress queue is proven at depth 3 and the epoch reads to 20 cycles.
-9. `c_lookup_during_eviction` is never hit, because `eviction_lookup` does not look up an instrument while a chain moves it.
-10. `szp_gate_hold_chk` and the COID removal queue's overflow assertion have been shown to fire only in a standalone harness or not at all, because the planted whole-tree builds did not fit in the time.
-11. The testbench keeps two allowances of its own in the `s_ord` and `s_exe` hold checks, because it does not model the slot of a gate cancel dropped at L, and no test has yet stalled `s_exe` behind gate cancels after refused cancels.
-12. `make test-long` was not run on this tree, so `throughput_200k` last passed on an earlier release and `coid_churn_200k` has not yet passed in a full run.
-13. `.ci/run` on two cores is over the 30-minute aim and was not timed to the end, because the large top-level testbench alone takes 20 CPU minutes and 7.7 GB to compile.
-14. No unit has passed `make pnr` with the current SDC: `szp_decision` reached global route at -0.4 ps hold at BC after two attempts, and `szp_egress`, `szp_audit` and `szp_static` have no size under 20,000 cells.
+6. A tiled RAM's read address reaches its tiles in the cycle it is presented, because the order table forms its address from the lookup's handle in the same cycle, and its margin for placement is measured only without wire delay.
+7. `CAPACITY_POSITIONS` and the fill's anomaly bit 6 are also allowed while five or more positions removals wait and the stash is full, a bound argued and not proven, and the testbench's model allows the refusal of an order but not the fill's anomaly bit in that case.
+8. The exposure forwarding proof is bounded, because its induction step does not finish: the reservation to 16 cycles and the released and net notional to 15 in `make formal` (16 in `make formal-long`), which leaves forwarding from three to seven slots ahead, the positions ledger and the staging write that lands from Tc+40 to simulation only.
+9. `positions_churn` fails its own target of 600 freed pairs (438 freed), because its traffic opens more pairs than it closes; the model matched every output.
+10. The COID table's refusal of a stash entry that an accepted order further ahead holds has no test that reaches it, because it needs a COID sent to the stash in two slots one after another.
+11. The testbench keeps an allowance of `SESSION_CANCEL_GAP`+40 cycles in its `s_ord` hold check after a gate cancel dropped at L, because the specification does not say in which cycle the sweep reads a given block or from which L a read sees a cancel pending.
+12. `make test-long` was run on the tree at the start of this release (5 of 5 passed), not on this tree, because `coid_churn_200k` alone takes 37 minutes.
+13. `.ci/run` on two cores is over its 30-minute aim: 7,404 s on two pinned cores of the loaded machine on the tree before the kill sweep change, because 100 CPU minutes of builds and 125 of top-level and unit runs with coverage make up its test stage.
+14. No unit has passed `make pnr`: `szp_framer` is routed with no DRC violation at -0.3 ps hold at BC after two attempts, and `szp_decision` reached global route at -0.4 ps hold at BC after two attempts, because the 100 ps output hold budget and the reference register's clock spread leave no margin after extraction.
 15. A venue that refuses forever gets one gate cancel per refusal with no limit per order, bounded only by the pacing and the rule of eight.
 16. `CAPACITY_COID` is a free outcome after four orders ended in the last 256 cycles, a bound argued and not proven, so its check is weak under busy traffic.
 17. A `COMMIT` write while 16 commit records wait is answered SLVERR, because the commit queue holds 16.
