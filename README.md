@@ -103,7 +103,7 @@ otherwise. How each was measured is in `doc/verification.rst`.
 | Clock per unit after buffering, slow corner, small build | no negative slack at 2,560 ps | `szp_kill` +430.8 ps and `szp_order_table` -54.1 ps (known issue 2) with this tree's RTL, `szp_lookup` -274.5 ps before its last drain change (known issue 3); `szp_exec` +30.6 ps and 10 other unit instances met on earlier trees | `make synth-unit-small` |
 | Clock per unit after buffering, slow corner, large build | no negative slack at 2,560 ps | `szp_audit` +846.0 ps (58,068 cells, 377 macros) and `szp_config` +685.9 ps (49,457 cells, 540 macros) with this tree's RTL, 10 other unit instances met on an earlier tree (`szp_exec` +94.1 ps), the rest not timed (known issue 4) | `make synth-unit-large` |
 | Layout of single units | routed, no DRC, no negative slack at WC and BC | `szp_framer`: 4,582 cells, 512.1 um^2, every net routed, 0 DRC, setup +991.2 / +1,140.4 ps and hold +96.3 / -0.3 ps at WC / BC, 79 min (known issue 14) | `make pnr` |
-| Gate-level netlist against its RTL, 4,000 random cycles with a reset | every known output bit equal | `szp_framer`, `szp_decision`, `szp_issue`, `szp_egress` and `szp_rate` passed on earlier trees, not rerun on this one | `make gate-sim` |
+| Gate-level netlist against its RTL, 4,000 random cycles with a reset | every known output bit equal | `szp_framer`, `szp_decision`, `szp_issue`, `szp_egress` and `szp_rate` pass, each also leaving reset with every control output known | `make gate-sim` |
 | A top-level test with a unit's netlist | passes | `accept_basic` passes with the order framer's netlist | `make gate-test` |
 
 ## Known issues
