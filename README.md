@@ -86,7 +86,7 @@ otherwise. How each was measured is in `doc/verification.rst`.
 |---|---|---|---|
 | Decision latency over every decision of every top-level test | 20 and 20 cycles | 20 and 20 over the 122 top-level tests | `make test` |
 | Backpressure, four sessions back to back, 20,000 orders with commits | none | 0 cycles, 20,000 orders and 19,984 reports in 30,932 cycles (`throughput_20k`) | `make test` |
-| The same over 200,000 orders | none | 0 cycles, 200,000 orders and 199,889 reports in 300,066 cycles with 221 commits, latency 20 and 20 (`throughput_200k`) | `make test-long` |
+| The same over 200,000 orders | none | 0 cycles, 200,000 orders and 199,889 reports in 300,066 cycles with 221 commits, latency 20 and 20 (`throughput_200k`); the other four tests of `make test-long` pass too | `make test-long` |
 | First record governed by a commit | completes at Tc+8 | Tc+8, also for a commit in a record's fourth beat (`commit_boundary`, `commit_fourth_beat`) | `make test` |
 | Commits while `m_aud` stalls | Tc+8, no audit record lost | 112 commits, 76 under the audit hold, each at Tc+8, every record in order (`commit_audit_stall`) | `make test` |
 | Mass cancel of 1,000 orders over four sessions | within 6,000 cycles | Tk+1,675 to the last beat (`mass_cancel_spread`) | `make test` |
@@ -119,7 +119,7 @@ otherwise. How each was measured is in `doc/verification.rst`.
 9. `positions_churn` fails its own target of 600 freed pairs (438 freed), because its traffic opens more pairs than it closes; the model matched every output.
 10. The COID table's refusal of a stash entry that an accepted order further ahead holds has no test that reaches it, because it needs a COID sent to the stash in two slots one after another.
 11. The testbench keeps an allowance of `SESSION_CANCEL_GAP`+40 cycles in its `s_ord` hold check after a gate cancel dropped at L, because the specification does not say in which cycle the sweep reads a given block or from which L a read sees a cancel pending.
-12. `make test-long` was run on the tree at the start of this release (5 of 5 passed), not on this tree, because `coid_churn_200k` alone takes 37 minutes.
+12. The testbench checks that every `s_exe` stall is allowed by the waiting gate cancels sent again, but not that `s_exe` takes no beat while four or more of them wait, because only the first direction was written with `gate_cancel_exec_hold`.
 13. `.ci/run` on two cores is over its 30-minute aim: 7,404 s on two pinned cores of the loaded machine on the tree before the kill sweep change, because 100 CPU minutes of builds and 125 of top-level and unit runs with coverage make up its test stage.
 14. No unit has passed `make pnr`: `szp_framer` is routed with no DRC violation at -0.3 ps hold at BC after two attempts, and `szp_decision` reached global route at -0.4 ps hold at BC after two attempts, because the 100 ps output hold budget and the reference register's clock spread leave no margin after extraction.
 15. A venue that refuses forever gets one gate cancel per refusal with no limit per order, bounded only by the pacing and the rule of eight.
