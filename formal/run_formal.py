@@ -99,13 +99,20 @@ def run_command(command, cwd, timeout=TIMEOUT):
 
 
 def run_proof(build_dir, name, sby_file, task, timeout):
-    prefix = build_dir / "sby" / sby_file.removesuffix(".sby")
+    # Give every proof its own prefix folder, because sby keeps one status
+    # database per prefix and its -f removes it under a parallel task
+    prefix = build_dir / "sby" / name / sby_file.removesuffix(".sby")
     workdir = Path(f"{prefix}_{task}")
     command = ["sby", "-f", "--prefix", str(prefix), sby_file, task]
     start = time.monotonic()
     try:
-        run_command(command, FORMAL, timeout)
+        prefix.parent.mkdir(parents=True, exist_ok=True)
+        _, output = run_command(command, FORMAL, timeout)
+        (prefix.parent / "sby.log").write_text(output)
         outcome, detail = sby_result(workdir)
+        if outcome == "ERROR":
+            lines = [line for line in output.splitlines() if "ERROR" in line] or output.splitlines()
+            detail += f": {lines[-1].strip() if lines else 'sby printed nothing'}"
     except subprocess.TimeoutExpired:
         outcome, detail = "TIMEOUT", f"over {timeout} s"
     except FileNotFoundError:
