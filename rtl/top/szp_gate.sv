@@ -195,8 +195,6 @@ module szp_gate #(
   assign order_readback.req_index = '0;
   assign order_readback.req_key = '0;
 
-  // Hold a session's orders while it has gate cancels waiting
-
   // Rate buckets
   szp_rate #(
       .NUM_SESSIONS(NUM_SESSIONS),
