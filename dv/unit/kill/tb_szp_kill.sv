@@ -512,6 +512,7 @@ module tb_szp_kill
       "kill_unit_recancel": run_recancel();
       "kill_unit_pending": run_pending();
       "kill_unit_refusals": run_refusals();
+      "kill_unit_reads": run_reads();
       default: begin
         $display("ERROR unknown test %s", test_name);
         $fatal(1);
@@ -1707,6 +1708,170 @@ module tb_szp_kill
       $display("ERROR the refused cancels never took eight slots in a row ahead of a match");
       errors++;
     end
+  endtask
+
+  // Change one order of session 0 in block b a few cycles around the sweep's read of the block,
+  // with no match of any session below b, so that the read comes at Tk+23+b and sees a cancel,
+  // an end or a refusal whose L is r-2 or earlier
+  task automatic run_reads();
+    int blocks[4];
+    int trials;
+    blocks = '{0, 1, ROWS / 2 - 1, ROWS - 1};
+    drop_percent = 0;
+    return_delay = 12;
+    trials = 0;
+    for (int kind = 0; kind < 3; kind++) begin
+      foreach (blocks[block_index]) begin
+        for (int delta = -3; delta <= 0; delta++) begin
+          automatic int block = blocks[block_index];
+          automatic int target = block * STEP_HANDLES + $urandom_range(STEP_HANDLES / 4);
+          automatic int others = 0;
+          automatic int target_offers = 0;
+          automatic int other_offers = 0;
+          automatic int expected_target;
+          automatic int start;
+          automatic int kill_cycle;
+          automatic int read;
+          automatic int ledger;
+          automatic int seen_read = -1;
+          automatic bit rose = 0;
+          automatic string what = $sformatf("%s at L=r%0d in block %0d",
+              kind == 0 ? "cancel" : kind == 1 ? "end" : "refusal", delta, block);
+
+          // Place the order, session 0's lowest in its block, and others on later handles
+          idle_inputs();
+          cycle_body();
+          new_order(0, 1, target);
+          step();
+          for (int index = 0; index < 24; index++) begin
+            automatic int session = index % NUM_SESSIONS;
+            automatic int low = (session == 0) ? (block + 1) * STEP_HANDLES : target + 1;
+            automatic int handle = (low < NUM_HANDLES) ? pick_handle(low, NUM_HANDLES - 1) : -1;
+            idle_inputs();
+            cycle_body();
+            if (handle >= 0) begin
+              new_order(session, 2, handle);
+              others++;
+            end
+            step();
+          end
+          settle();
+
+          // A refusal needs a cancel pending first
+          if (kind == 2) begin
+            idle_inputs();
+            cycle_body();
+            cancel_order(target);
+            step();
+            settle();
+          end
+
+          // Kill, and make the change at its L around the read of the block
+          idle_inputs();
+          kill_global();
+          step();
+          start = cycle;
+          kill_cycle = start - 2;
+          read = kill_cycle + KILL_SWEEP_START + block;
+          ledger = read + delta;
+          while (busy || waiting != '0 || in_flight.size() != 0 || cycle <= ledger + 1) begin
+            automatic int offers_before = offered[0].size();
+            idle_inputs();
+            cycle_body();
+            if (kind == 0 && cycle == ledger - STAGE_LEDGER) cancel_order(target);
+            if (kind == 1 && cycle == ledger) begin
+              free_valid = 1'b1;
+              free_handle = HANDLE_W'(target);
+            end
+            if (kind == 2 && cycle == ledger - STAGE_LEDGER) begin
+              slot.slot_valid = 1'b1;
+              slot.exe_valid = 1'b1;
+              slot.session = '0;
+              slot.exe = '0;
+              slot.exe.msg_type = EXEC_CANCEL_REJECTED;
+              slot.exe.account = ACCOUNT_FIELD_W'(1);
+              slot.exe_launch = STAMP_W'(ledger - STAGE_LEDGER - 1 + DECISION_LATENCY);
+            end
+            if (kind == 2 && cycle == ledger + 1) begin
+              recancel.valid = 1'b1;
+              recancel.cancel = 1'b1;
+              recancel.session = '0;
+              recancel.account = ACCOUNT_FIELD_W'(1);
+              recancel.handle = HANDLE_W'(target);
+              recancel.generation = GEN_W'(live[target].generation);
+              recancel.launch = STAMP_W'(ledger - STAGE_LEDGER - 1 + DECISION_LATENCY);
+            end
+            take_offers();
+            #0;
+            if (u_kill.sweep_read && u_kill.sweep_row == block && seen_read < 0) seen_read = cycle;
+            if (cycle == read + 2 && waiting[0] && kind != 2) begin
+              $display("ERROR %s: session 0 waiting at r+2", what);
+              errors++;
+            end
+            if (cycle == read + 3) rose = waiting[0];
+            if (offered[0].size() > offers_before) begin
+              if (offered[0][offers_before] == target) target_offers++;
+              else other_offers++;
+            end
+            for (int s = 1; s < NUM_SESSIONS; s++) begin
+              other_offers += offered[s].size();
+              offered[s].delete();
+            end
+            step();
+            if (cycle - start > 20_000) begin
+              $display("ERROR %s: kill not finished", what);
+              errors++;
+              break;
+            end
+          end
+          offered[0].delete();
+
+          // A cancel or an end seen by the read leaves no match. A refusal governed by the kill
+          // always gets a gate cancel of its own, and the sweep's as well when the read saw it.
+          if (kind == 2) expected_target = (delta <= -2) ? 2 : 1;
+          else expected_target = (delta <= -2) ? 0 : 1;
+          $display("cycle %0d: %s, block read at Tk+%0d, %0d gate cancels for the order, %0d for %0d others",
+                   cycle, what, seen_read - kill_cycle, target_offers, other_offers, others);
+          if (seen_read != read) begin
+            $display("ERROR %s: block read in cycle %0d, expected %0d", what, seen_read, read);
+            errors++;
+          end
+          if (target_offers != expected_target) begin
+            $display("ERROR %s: %0d gate cancels for the order, expected %0d", what,
+                     target_offers, expected_target);
+            errors++;
+          end
+          if (other_offers != others) begin
+            $display("ERROR %s: %0d gate cancels for other orders, expected %0d", what,
+                     other_offers, others);
+            errors++;
+          end
+          if (kind != 2 && rose != (expected_target != 0)) begin
+            $display("ERROR %s: session 0 waiting at r+3 reads %0d", what, rose);
+            errors++;
+          end
+          trials++;
+
+          // Release and end every order
+          idle_inputs();
+          global_killed = 1'b0;
+          if (kind == 1) live.delete(target);
+          step();
+          begin
+            automatic int handles[$];
+            foreach (live[handle]) handles.push_back(handle);
+            foreach (handles[index]) begin
+              idle_inputs();
+              cycle_body();
+              freeing[cycle+1] = handles[index];
+              step();
+            end
+          end
+          settle();
+        end
+      end
+    end
+    $display("%0d trials", trials);
   endtask
 
 endmodule
