@@ -1803,7 +1803,7 @@ module tb_szp_kill
             end
             take_offers();
             #0;
-            if (u_kill.sweep_read && u_kill.sweep_row == block && seen_read < 0) seen_read = cycle;
+            if (u_kill.sweep_read && int'(u_kill.sweep_row) == block && seen_read < 0) seen_read = cycle;
             if (cycle == read + 2 && waiting[0] && kind != 2) begin
               $display("ERROR %s: session 0 waiting at r+2", what);
               errors++;
