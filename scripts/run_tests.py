@@ -41,12 +41,14 @@ VERILATOR_FLAGS = [
 # Split the generated C++ so that a build compiles on every core. With
 # --build-jobs Verilator groups the files into one translation unit per job by
 # default, which left the second core idle and let the compiler cache hit only
-# on the whole unit. A unit testbench compiles every file on its own, so that a
-# mutant build finds each unchanged file in the cache. The top-level testbench
-# has hundreds of small class files, each of which loads the precompiled header,
-# so they go into a few groups.
+# on the whole unit. A unit testbench that a mutant row names compiles every
+# file on its own, so that a mutant build finds each unchanged file in the
+# cache. Every other testbench goes into a few groups, because each small file
+# costs most of a second to load the precompiled header (the RAM macro view has
+# over 300 of them).
 SPLIT_FLAGS = ["--output-split", "20000", "--output-split-cfuncs", "20000"]
-OUTPUT_GROUPS = {"large": 8, "small": 8, "unit": 0}
+OUTPUT_GROUPS = {"large": 8, "small": 8, "unit": 4}
+MUTANT_TABLE = Path("dv") / "mutants.tsv"
 
 # C++ optimization by build group. -O2 took 1.7 to 2.2 times as long as -O1 to
 # compile with coverage on, and ran a unit test only 1.27 times as fast.
@@ -173,7 +175,17 @@ def run_child(command, cwd, log, time_limit, stop_line=None):
     return process.returncode, cpu, (stopped[0] if stopped else None)
 
 
-def build_binary(key, root, build_dir, jobs, log_lock, keep_objects):
+def mutant_keys(root, tests):
+    """Return the binaries whose tests a row of the mutant table names."""
+    table = root / MUTANT_TABLE
+    if not table.exists():
+        return set()
+    named = {line.split("\t")[8].strip() for line in table.read_text().splitlines()[1:]
+             if line.count("\t") >= 8}
+    return {test.key for test in tests if test.name in named}
+
+
+def build_binary(key, root, build_dir, jobs, log_lock, keep_objects, per_file=False):
     """Verilate one (top, file list, build) and return the binary path or None."""
     top, filelist, build = key
     label = build_label(key)
@@ -183,8 +195,9 @@ def build_binary(key, root, build_dir, jobs, log_lock, keep_objects):
     binary.unlink(missing_ok=True)
     log = obj / "build.log"
     level = OPT_LEVELS[build]
+    groups = 0 if per_file else OUTPUT_GROUPS[build]
     command = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS,
-               "--output-groups", str(OUTPUT_GROUPS[build]), "-MAKEFLAGS", f"OPT_FAST={level}",
+               "--output-groups", str(groups), "-MAKEFLAGS", f"OPT_FAST={level}",
                "-MAKEFLAGS", f"OPT_GLOBAL={level}", "--build-jobs", str(jobs),
                "--top-module", top, "-Mdir", str(obj), "-o", top]
     for design_list in DESIGN_LISTS[build]:
@@ -327,6 +340,7 @@ def main():
     if errors:
         print("tests: FAILED, the test list has errors")
         return 1
+    per_file = mutant_keys(root, tests)
     if args.only:
         unknown = sorted(set(args.only) - {test.name for test in tests})
         if unknown:
@@ -381,7 +395,7 @@ def main():
         try:
             jobs_each = args.jobs if key[2] != "unit" else max(1, args.jobs // unit_builders)
             binaries[key] = build_binary(key, root, build_dir, jobs_each, lock,
-                                         args.keep_objects)
+                                         args.keep_objects, key in per_file)
         finally:
             with waiting:
                 binaries.setdefault(key, None)
