@@ -13,6 +13,10 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from run_tests import build_label, parse_list  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants_waived.tsv"
 RANDOM_SOURCE = ROOT / "scripts" / "mutants.seed"
@@ -426,6 +430,19 @@ def earlier_results(path, tests):
     return outcomes
 
 
+def build_costs(results):
+    """Return the CPU seconds of each test's build in make test, by test name."""
+    builds = results.with_suffix(".builds.tsv")
+    if not builds.exists():
+        return {}
+    seconds = {}
+    for line in builds.read_text().splitlines():
+        label, _, cpu = line.split("\t")
+        seconds[label] = float(cpu)
+    tests, _ = parse_list(ROOT / "dv" / "tests.list")
+    return {test.name: seconds.get(build_label(test.key), 0.0) for test in tests}
+
+
 def run(args):
     build_dir = Path(args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -499,8 +516,13 @@ def run(args):
               f"-> {row['outcome']} in {row['seconds']:.0f} s {row['check'][:100]}", flush=True)
         return row
 
+    # Start the rows whose testbench took longest to build in make test, so
+    # that two long rebuilds do not end the run on their own
+    costs = build_costs(Path(args.baseline)) if args.baseline else {}
+    order = sorted(range(len(rows)), key=lambda index: -costs.get(rows[index]["test"], 0.0))
     with ThreadPoolExecutor(max_workers=parallel) as pool:
-        rows = list(pool.map(run_row, rows))
+        finished = dict(zip(order, pool.map(run_row, [rows[index] for index in order])))
+    rows = [finished[index] for index in range(len(rows))]
 
     # Summarize
     print("\nsummary:")
