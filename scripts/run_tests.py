@@ -54,6 +54,20 @@ MUTANT_TABLE = Path("dv") / "mutants.tsv"
 # compile with coverage on, and ran a unit test only 1.27 times as fast.
 OPT_LEVELS = {"large": "-O1", "small": "-O1", "unit": "-O1"}
 
+# Unit testbenches whose tests together run for a few seconds compile at -O0,
+# which halved the audit and configuration builds. Their runs took 8 to 20 times
+# as long, so a testbench with longer runs (exposure took 40 times as long)
+# stays at -O1. The simulator's own library stays at the common level, so that
+# it is compiled once for every build.
+QUICK_BUILDS = {
+    ("tb_szp_audit", "dv/unit/audit/audit.f"),
+    ("tb_szp_kill", "dv/unit/kill/kill_large.f"),
+    ("tb_config", "dv/unit/config/config.f"),
+    ("tb_config_tiny", "dv/unit/config/config.f"),
+    ("tb_config_small", "dv/unit/config/config.f"),
+    ("tb_config_large", "dv/unit/config/config.f"),
+}
+
 FAILURE_LINE = re.compile(r"ERROR|%Error|Assertion failed")
 LATENCY_LINE = re.compile(r"LATENCY min=(\d+) max=(\d+)")
 
@@ -195,9 +209,10 @@ def build_binary(key, root, build_dir, jobs, log_lock, keep_objects, per_file=Fa
     binary.unlink(missing_ok=True)
     log = obj / "build.log"
     level = OPT_LEVELS[build]
+    fast_level = "-O0" if build == "unit" and (top, filelist) in QUICK_BUILDS else level
     groups = 0 if per_file else OUTPUT_GROUPS[build]
     command = ["verilator", *VERILATOR_FLAGS, *SPLIT_FLAGS,
-               "--output-groups", str(groups), "-MAKEFLAGS", f"OPT_FAST={level}",
+               "--output-groups", str(groups), "-MAKEFLAGS", f"OPT_FAST={fast_level}",
                "-MAKEFLAGS", f"OPT_GLOBAL={level}", "--build-jobs", str(jobs),
                "--top-module", top, "-Mdir", str(obj), "-o", top]
     for design_list in DESIGN_LISTS[build]:
