@@ -15,6 +15,7 @@ module szp_kill_sweep_chk
     input logic [NUM_SESSIONS-1:0]                   extract,
     input logic [NUM_SESSIONS-1:0][    HANDLE_W-1:0] extract_handle,
     input logic [NUM_SESSIONS-1:0]                   accept,
+    input logic [     VISIT_W-2:0]                   arrive_row,
     input logic [NUM_SESSIONS-1:0][STEP_HANDLES-1:0] held,
     input logic [NUM_SESSIONS-1:0][     VISIT_W-1:0] visit,
     input logic [NUM_SESSIONS-1:0][STEP_HANDLES-1:0] fresh,
@@ -86,6 +87,21 @@ module szp_kill_sweep_chk
     )) == '0)
     else $error("szp_kill_sweep_chk: session %0d gained a match outside a row load", s);
 
+    // Check the cycle of each row a session takes: never before start plus the row, and exactly
+    // then while no session has found a match in an earlier row
+    assert property (@(posedge clk) disable iff (rst) accept[s] |-> 32'(arrive_row) <= elapsed)
+    else
+      $error(
+          "szp_kill_sweep_chk: session %0d took row %0d read %0d cycles after the start", s,
+          arrive_row, elapsed);
+
+    assert property (@(posedge clk) disable iff (rst)
+        accept[s] && total_found == 0 |-> 32'(arrive_row) == elapsed)
+    else
+      $error(
+          "szp_kill_sweep_chk: session %0d took row %0d read %0d cycles after the start with no match before it",
+          s, arrive_row, elapsed);
+
     assert property (@(posedge clk) disable iff (rst) 32'(visit[s]) <= ROWS)
     else $error("szp_kill_sweep_chk: session %0d visits row %0d", s, visit[s]);
 
@@ -123,6 +139,7 @@ bind szp_kill_sweep szp_kill_sweep_chk #(
     .extract       (extract),
     .extract_handle(extract_handle),
     .accept        (accept),
+    .arrive_row    (arrive_row),
     .held          (held),
     .visit         (visit),
     .fresh         (fresh),
