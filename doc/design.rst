@@ -1120,7 +1120,9 @@ its held row, one per match moved into its buffer and the cycles its buffer
 stays full. The sum of these gives the terms in *B*, *N* and *n*\ :sub:`s`, and
 the full buffer gives the pacing term. ``szp_kill_sweep_chk`` checks the sum at
 the end of each session's sweep, with the cycles the session actually spent on
-a full buffer in place of the pacing term.
+a full buffer in place of the pacing term. It also checks that a session
+takes row *k* from a read made no earlier than *k* cycles after the start, and
+exactly then while no session has found a match.
 
 A held row is read again because other sessions replace the shared register.
 The new read is matched again, and held bits that it no longer shows live are
