@@ -25,9 +25,13 @@ module szp_cuckoo_core
     input logic [LANES-1:0] lane_valid,
     input logic [LANES-1:0][KEY_W-1:0] lane_key,
 
+    // Value each lane expects to find, given at S+1
+    input logic [LANES-1:0][VALUE_W-1:0] lane_expect,
+
     // Lookup snapshots at S+2
     output logic [LANES-1:0] result_valid,
     output logic [LANES-1:0] result_hit,
+    output logic [LANES-1:0] result_expected,
     output logic [LANES-1:0][VALUE_W-1:0] result_value,
     output track_t [LANES-1:0] result_track,
 
@@ -273,10 +277,12 @@ module szp_cuckoo_core
       logic [SLOTS-1:0] occupied;
       logic [SLOTS-1:0] hit;
       logic [VALUE_W-1:0] value;
+      logic expected;
       track_t state;
       occupied = '0;
       hit = '0;
       value = stage1_stash_value[lane];
+      expected = (|stage1_stash_hit[lane]) && stage1_stash_value[lane] == lane_expect[lane];
       state.loc = LOC_EMPTY;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         occupied[slot] = read_data[lane][slot].valid && !stage1_cam[lane][slot];
@@ -294,6 +300,7 @@ module szp_cuckoo_core
           state.loc.way = slot[2];
           state.loc.pos = slot[1:0];
           value = read_data[lane][slot].value;
+          expected = read_data[lane][slot].value == lane_expect[lane];
         end
       end
       state.rows[0] = widen(stage1_rows[lane][0]);
@@ -301,6 +308,7 @@ module szp_cuckoo_core
       state.occ = occupied;
       result_hit[lane]   <= (|hit) || (|stage1_stash_hit[lane]);
       result_value[lane] <= value;
+      result_expected[lane] <= expected;
       result_track[lane] <= track(track(state, events_last), events);
     end
   end

@@ -82,6 +82,7 @@ module szp_lookup_ai
   // Core
   logic [1:0] core_result_valid;
   logic [1:0] core_result_hit;
+  logic [1:0] unused_result_expected;
   logic [1:0][VALUE_W-1:0] core_result_value;
   track_t [1:0] core_result_track;
   target_t [1:0] insert_target;
@@ -134,8 +135,10 @@ module szp_lookup_ai
       .init_row         (init_index[$clog2(ROWS)-1:0]),
       .lane_valid       (look_valid),
       .lane_key         (look_key),
+      .lane_expect      ('0),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
+      .result_expected  (unused_result_expected),
       .result_value     (core_result_value),
       .result_track     (core_result_track),
       .insert_target    (insert_target),

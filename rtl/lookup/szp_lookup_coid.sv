@@ -77,6 +77,7 @@ module szp_lookup_coid
   // Core
   logic core_result_valid;
   logic core_result_hit;
+  logic core_result_expected;
   logic [VALUE_W-1:0] core_result_value;
   track_t core_result_track;
   target_t [1:0] insert_target;
@@ -172,8 +173,10 @@ module szp_lookup_coid
       .init_row         (init_index[ROW_W-1:0]),
       .lane_valid       (lane_valid),
       .lane_key         (lane_key),
+      .lane_expect      (retry_stage[1].value),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
+      .result_expected  (core_result_expected),
       .result_value     (core_result_value),
       .result_track     (core_result_track),
       .insert_target    (insert_target),
@@ -559,7 +562,9 @@ module szp_lookup_coid
     retry_push = delete_resolve && !location_remove;
   end
 
-  // Remove a retried key if it still holds the delete's handle and generation
+  // Remove a retried key if it still holds the delete's handle and generation. The core compares
+  // the found value with the retry's at S+1 and registers the result, so the compare stays off
+  // the path from the removal to the slot RAM writes.
   always_comb begin
     retry_target = '0;
     retry_target.valid = 1'b1;
@@ -568,9 +573,8 @@ module szp_lookup_coid
     retry_target.pos = core_result_track.loc.pos;
     retry_target.row = core_result_track.rows[core_result_track.loc.way];
     retry_target.sidx = core_result_track.loc.sidx;
-    retry_remove = retry_stage_valid[2] && core_result_hit
-        && core_result_value == retry_stage[2].value && core_result_track.loc.kind != LOC_NONE
-        && !retry_overwritten[2];
+    retry_remove = retry_stage_valid[2] && core_result_expected
+        && core_result_track.loc.kind != LOC_NONE && !retry_overwritten[2];
 
     remove_target = '0;
     if (location_apply) remove_target = location_pending_target;

@@ -70,6 +70,7 @@ module szp_lookup_instr
   logic [KEY_W-1:0] lane_key;
   logic core_result_valid;
   logic core_result_hit;
+  logic unused_result_expected;
   logic [VALUE_W-1:0] core_result_value;
   track_t core_result_track;
   target_t [1:0] insert_target;
@@ -105,8 +106,10 @@ module szp_lookup_instr
       .init_row         (init_index[ROW_W-1:0]),
       .lane_valid       (lane_valid),
       .lane_key         (lane_key),
+      .lane_expect      ('0),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
+      .result_expected  (unused_result_expected),
       .result_value     (core_result_value),
       .result_track     (core_result_track),
       .insert_target    (insert_target),
