@@ -123,7 +123,8 @@ module szp_lookup_coid
   logic location_pending;
   target_t location_pending_target;
   delete_t location_pending_entry;
-  target_t insert_last;
+  target_t location_next;
+  logic location_overwritten;
   logic location_apply;
 
   // Generation last removed per handle
@@ -583,20 +584,23 @@ module szp_lookup_coid
 
   // Register a matched removal, following this cycle's chain move, so that the location read
   // ends at a register. A new order's insert of the same key in the cycle between overwrites
-  // the entry in place, so the removal is then dropped.
+  // the entry in place, so the removal is then dropped. That insert is compared before the
+  // register, which keeps the compare off the path from the removal to the verdict.
+  assign location_next = follow_move(location_target, events.move);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       location_pending <= 1'b0;
-      insert_last <= '0;
+      location_overwritten <= 1'b0;
     end else begin
       location_pending <= location_remove;
-      insert_last <= insert_target[0];
+      location_overwritten <= target_same(location_next, insert_target[0]);
     end
-    location_pending_target <= follow_move(location_target, events.move);
+    location_pending_target <= location_next;
     location_pending_entry  <= '{key: delete_resolve_key, value: delete_resolve_value};
   end
 
-  assign location_apply = location_pending && !target_same(location_pending_target, insert_last);
+  assign location_apply = location_pending && !location_overwritten;
 
   // Keep retries until a cycle without an order or a location read
   always_comb begin
