@@ -435,24 +435,52 @@ module szp_lookup_ai
   logic order_room;
   logic order_stash_room;
 
-  function automatic target_t first_target(input logic [SLOTS-1:0] free,
+  logic [2:0] plan_start;
+
+  // Pick a free position in the bucket with more free positions. A tie and the first position
+  // tried follow the rotating start, so new pairs spread over the slot RAMs.
+  function automatic logic [SLOTS-1:0] pick_slot(input logic [SLOTS-1:0] free,
+                                                 input logic [2:0] start);
+    logic [WAYS-1:0][2:0] room;
+    logic way;
+    logic [BUCKET_SLOTS-1:0] bucket;
+    logic [1:0] pos;
+    for (int unsigned side = 0; side < WAYS; side++) begin
+      room[side] = '0;
+      for (int unsigned offset = 0; offset < BUCKET_SLOTS; offset++) begin
+        room[side] = room[side] + 3'(free[side*BUCKET_SLOTS+offset]);
+      end
+    end
+    way = start[2];
+    if (room[1] > room[0]) way = 1'b1;
+    if (room[0] > room[1]) way = 1'b0;
+    bucket = way ? free[2*BUCKET_SLOTS-1:BUCKET_SLOTS] : free[BUCKET_SLOTS-1:0];
+    pos = start[1:0];
+    for (int offset = BUCKET_SLOTS - 1; offset >= 0; offset--) begin
+      if (bucket[start[1:0]+2'(offset)]) pos = start[1:0] + 2'(offset);
+    end
+    pick_slot = '0;
+    if (|free) pick_slot[{way, pos}] = 1'b1;
+  endfunction
+
+  function automatic target_t place_target(input logic [SLOTS-1:0] pick,
                                            input logic [STASH_DEPTH-1:0] stash,
                                            input row_t [WAYS-1:0] rows);
-    first_target = '0;
-    if (|free) begin
-      first_target.valid = 1'b1;
+    place_target = '0;
+    if (|pick) begin
+      place_target.valid = 1'b1;
       for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-        if (free[slot]) begin
-          first_target.way = slot[2];
-          first_target.pos = slot[1:0];
-          first_target.row = rows[slot[2]];
+        if (pick[slot]) begin
+          place_target.way = slot[2];
+          place_target.pos = slot[1:0];
+          place_target.row = rows[slot[2]];
         end
       end
     end else if (|stash) begin
-      first_target.valid = 1'b1;
-      first_target.stash = 1'b1;
+      place_target.valid = 1'b1;
+      place_target.stash = 1'b1;
       for (int sidx = STASH_DEPTH - 1; sidx >= 0; sidx--) begin
-        if (stash[sidx]) first_target.sidx = SIDX_W'(sidx);
+        if (stash[sidx]) place_target.sidx = SIDX_W'(sidx);
       end
     end
   endfunction
@@ -507,7 +535,8 @@ module szp_lookup_ai
     exe_need = stage_valid[EXEC][PLAN] && stage_fill[PLAN]
         && ((!stage_logic[EXEC][PLAN].hit && !(ledger_exe_alloc && ahead_exe_match_exe))
         || ahead_exe_match_exe);
-    plan_target[EXEC] = first_target(plan_free[EXEC], plan_stash[EXEC], plan_track[EXEC].rows);
+    exe_pick = pick_slot(plan_free[EXEC], plan_start);
+    plan_target[EXEC] = place_target(exe_pick, plan_stash[EXEC], plan_track[EXEC].rows);
     exe_fits = plan_target[EXEC].valid
         && 32'(free_count) >= 1 + 32'(ledger_exe_alloc) + 32'(ahead_order_need);
     exe_full = exe_need && !exe_fits;
@@ -525,7 +554,8 @@ module szp_lookup_ai
     if (plan_target[EXEC].valid && plan_target[EXEC].stash) begin
       plan_stash[ORDER][plan_target[EXEC].sidx] = 1'b0;
     end
-    plan_target[ORDER] = first_target(plan_free[ORDER], plan_stash[ORDER], plan_track[ORDER].rows);
+    plan_target[ORDER] = place_target(pick_slot(plan_free[ORDER], plan_start), plan_stash[ORDER],
+                                      plan_track[ORDER].rows);
     if (!plan_target[ORDER].valid && ahead_order_stash) begin
       // Take the entry of the order one ahead, which is free only if that order is rejected
       plan_target[ORDER].valid = 1'b1;
@@ -534,7 +564,6 @@ module szp_lookup_ai
     end
 
     // Room left for the order lane, formed without encoding the execution lane's pick
-    exe_pick = plan_free[EXEC] & ~(plan_free[EXEC] - 1'b1);
     exe_take_ram = plan_target[EXEC].valid && (|plan_free[EXEC]);
     exe_take_stash = plan_target[EXEC].valid && !(|plan_free[EXEC]);
     order_room = |(order_free & ~(exe_take_ram ? exe_pick : '0));
@@ -567,6 +596,12 @@ module szp_lookup_ai
           ? REASON_CAPACITY_POSITIONS : REASON_NONE;
     end
     plan_target[ORDER].valid = plan_target[ORDER].valid && (|order_need);
+  end
+
+  // Advance the start position with every new placement
+  always_ff @(posedge clk) begin
+    if (rst) plan_start <= '0;
+    else if (plan_target[EXEC].valid || plan_target[ORDER].valid) plan_start <= plan_start + 3'd1;
   end
 
   // Keep plans and allocations
