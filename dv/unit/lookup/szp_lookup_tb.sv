@@ -272,6 +272,19 @@ module szp_lookup_tb
   int unsigned park_stale_lookups;
   bit [63:0] park_coid;
 
+  // Pairs pinned to way 0, position 0 of their bucket
+  localparam int unsigned PIN_BUCKETS = 128;
+  localparam int unsigned PIN_KEYS = 5;
+  bit park_pinned;
+  int unsigned pin_way1_row;
+  int unsigned pin_anchor_row;
+  int unsigned pin_rows[PIN_BUCKETS];
+  pair_t pin_anchors[$];
+  pair_t pin_pool[PIN_BUCKETS][$];
+  pair_t pin_setup[$];
+  pair_t pin_release[$];
+  int unsigned pin_slot[pair_t];
+
   int unsigned deletes_sent;
   int unsigned lookups_checked;
   int unsigned commands_done;
@@ -1166,6 +1179,13 @@ module szp_lookup_tb
     end
     if (dut.u_ai.write_load > pair_load_peak) pair_load_peak = dut.u_ai.write_load;
     pair_parks += dut.u_ai.u_core.u_writes.cam_add;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (dut.u_ai.insert_target[lane].valid && !dut.u_ai.insert_target[lane].stash) begin
+        pin_slot[pair_t'(dut.u_ai.insert_key[lane])] = {
+          dut.u_ai.insert_target[lane].way, dut.u_ai.insert_target[lane].pos
+        };
+      end
+    end
     pair_budget_denials += !dut.u_ai.place_room && (dut.u_ai.exe_need || (|dut.u_ai.order_need));
     cover_budget_denials += dut.u_coid.plan_need && !dut.u_coid.place_room;
     if (dut.u_coid.write_load > load_peak) load_peak = dut.u_coid.write_load;
@@ -2009,8 +2029,12 @@ module szp_lookup_tb
     if (seen_capacity_coid == 0) error("collide: no order was refused for capacity");
   endtask
 
-  // Pair churn on one slot RAM. Every live pair has a way-0 row of its own, so each new entry
-  // is placed in position 0 of way 0 and each free removes from that RAM too.
+  // Pair churn on few slot RAMs. With +keys=own every live pair has a way-0 row of its own, which
+  // sends every new entry to way 0, position 0 only when the table always starts there. By
+  // default the pairs are pinned: they share one full way-1 bucket, and each live pair has a
+  // way-0 bucket of its own whose other three positions hold fillers. The free position is 0
+  // in the order lane's buckets and 1 in the execution lane's (every fourth bucket), whatever
+  // the table's choice, so the two inserts of a slot never need one RAM.
 
   function automatic bit pair_refusal_allowed();
     return pair_frees_since_quiet >= 5;
@@ -2020,14 +2044,135 @@ module szp_lookup_tb
     return spec_row({48'd0, pair}, 0, HANDLE_ROWS);
   endfunction
 
-  // Pick a pair whose way-0 row no live pair uses
-  function automatic pair_t fresh_pair();
-    pair_t pair;
+  // Scan pairs with the shared way-1 row until enough way-0 rows hold several of them
+  task automatic find_pinned_pairs();
+    int unsigned count[];
+    int unsigned bucket_of[];
+    pair_t found[$];
+    int unsigned found_row[$];
+    int unsigned rows_full;
+    int unsigned rows_anchor;
+    int unsigned buckets;
+    longint scanned;
+    count = new[HANDLE_ROWS];
+    bucket_of = new[HANDLE_ROWS];
+    foreach (count[row]) count[row] = 0;
+    pin_way1_row = 9 % HANDLE_ROWS;
+    rows_full = 0;
+    rows_anchor = 0;
+    scanned = 0;
+    while (rows_anchor == 0 || rows_full < PIN_BUCKETS + 1) begin
+      pair_t pair;
+      int unsigned row0;
+      pair = {16'h0055, 32'h2000_0000 + 32'(scanned)};
+      scanned++;
+      if (spec_row({48'd0, pair}, 1, HANDLE_ROWS) != pin_way1_row) continue;
+      row0 = spec_row({48'd0, pair}, 0, HANDLE_ROWS);
+      found.push_back(pair);
+      found_row.push_back(row0);
+      count[row0]++;
+      if (count[row0] == PIN_KEYS) rows_full++;
+      if (count[row0] == 8) rows_anchor++;
+    end
+
+    // Take the first row with eight pairs for the anchors, then whole buckets
+    pin_anchor_row = HANDLE_ROWS;
+    foreach (found_row[index]) begin
+      if (pin_anchor_row == HANDLE_ROWS && count[found_row[index]] >= 8) begin
+        pin_anchor_row = found_row[index];
+      end
+    end
+    foreach (bucket_of[row]) bucket_of[row] = PIN_BUCKETS;
+    buckets = 0;
+    foreach (found_row[index]) begin
+      int unsigned row;
+      row = found_row[index];
+      if (row != pin_anchor_row && count[row] >= PIN_KEYS && bucket_of[row] == PIN_BUCKETS
+          && buckets < PIN_BUCKETS) begin
+        bucket_of[row] = buckets;
+        pin_rows[buckets] = row;
+        buckets++;
+      end
+    end
+    foreach (found[index]) begin
+      if (found_row[index] == pin_anchor_row && pin_anchors.size() < 8) begin
+        pin_anchors.push_back(found[index]);
+      end else if (bucket_of[found_row[index]] < PIN_BUCKETS) begin
+        pin_pool[bucket_of[found_row[index]]].push_back(found[index]);
+      end
+    end
+    $display("park: %0d pairs scanned, way-1 row %0d, anchor row %0d, %0d buckets", scanned,
+             pin_way1_row, pin_anchor_row, buckets);
+  endtask
+
+  // Fill the shared way-1 bucket, then each pinned bucket, and free position 0 of each
+  task automatic pin_fill();
+    pin_setup = pin_anchors;
+    for (int unsigned bucket = 0; bucket < PIN_BUCKETS; bucket++) begin
+      for (int unsigned index = 0; index < 4; index++) pin_setup.push_back(pin_pool[bucket][index]);
+    end
+    park_phase = 3;
+    while (pin_setup.size() > 0) step();
+    drain(40);
+    foreach (pin_anchors[index]) begin
+      if (!pair_present(pin_anchors[index])) error("park: an anchor pair was not opened");
+    end
+    for (int unsigned bucket = 0; bucket < PIN_BUCKETS; bucket++) begin
+      bit released;
+      released = 0;
+      for (int unsigned index = 0; index < 4; index++) begin
+        pair_t pair;
+        pair = pin_pool[bucket][index];
+        if (!pair_present(pair) || !pin_slot.exists(pair)) begin
+          error($sformatf("park: filler %h is not in a slot RAM", pair));
+        end else if (pin_slot[pair] == 32'(pin_exe_bucket(bucket)) && !released) begin
+          pin_release.push_back(pair);
+          released = 1;
+        end
+      end
+      if (!released) error($sformatf("park: bucket %0d has no filler to free", bucket));
+    end
+    while (pin_release.size() > 0) step();
+    drain(40);
+    park_phase = 1;
+    $display("park: %0d pairs placed by cycle %0d, position 0 or 1 of %0d buckets free",
+             pair_model.size(), cycle, PIN_BUCKETS);
+  endtask
+
+  function automatic bit pin_exe_bucket(int unsigned bucket);
+    return bucket % 4 == 3;
+  endfunction
+
+  // Pick a pair whose way-0 row no live pair uses, from the lane's own buckets when pinned
+  function automatic bit fresh_pair(output pair_t pair, input bit exe_lane);
+    if (park_pinned) begin
+      int unsigned first;
+      first = random_below(PIN_BUCKETS);
+      for (int unsigned offset = 0; offset < PIN_BUCKETS; offset++) begin
+        int unsigned bucket;
+        int unsigned size;
+        int unsigned pick;
+        bucket = (first + offset) % PIN_BUCKETS;
+        if (pin_exe_bucket(bucket) != exe_lane) continue;
+        size = pin_pool[bucket].size();
+        pick = random_below(size);
+        if (park_row_used.exists(pin_rows[bucket])) continue;
+        for (int unsigned tries = 0; tries < size; tries++) begin
+          pair = pin_pool[bucket][(pick+tries)%size];
+          if (!pair_present(pair)) begin
+            park_row_used[pin_rows[bucket]] = 1;
+            park_freed.delete(pair);
+            return 1;
+          end
+        end
+      end
+      return 0;
+    end
     do begin
       pair = {16'($urandom()), $urandom()};
     end while (park_row_used.exists(park_row(pair)) || pair_present(pair) || park_freed.exists(pair));
     park_row_used[park_row(pair)] = 1;
-    return pair;
+    return 1;
   endfunction
 
   // Fill a slot by the slot rule, each session completing a record every six cycles
@@ -2039,6 +2184,23 @@ module szp_lookup_tb
     s.ord_valid = 1;
     s.coid = park_coid;
     s.exe_valid = 1;
+
+    // Open and free the pinned setup
+    if (park_phase == 3) begin
+      s.ord_valid = 0;
+      s.exe_valid = 0;
+      if (pin_setup.size() > 0) begin
+        s.ord_valid = 1;
+        s.ord_type = TYPE_REPLACE;
+        s.accept_mode = 1;
+        {s.account, s.instrument} = pin_setup.pop_front();
+      end else if (pin_release.size() > 0) begin
+        s.exe_valid = 1;
+        {s.exe_account, s.exe_instrument} = pin_release.pop_front();
+        s.want_free = 1;
+      end
+      return;
+    end
 
     // Look freed pairs up again after the churn
     if (park_phase == 2) begin
@@ -2056,16 +2218,18 @@ module szp_lookup_tb
     end
 
     // Open a new pair on the order lane, or look up a pair freed a moment ago
-    if (park_recent.size() > 0 && chance(15)) begin
+    if (!(park_recent.size() > 0 && chance(15)) && fresh_pair(pair, 0)) begin
+      s.ord_type = TYPE_REPLACE;
+      s.accept_mode = 1;
+      {s.account, s.instrument} = pair;
+      s.fresh_ord = 1;
+    end else if (park_recent.size() > 0) begin
       s.ord_type = TYPE_CANCEL;
       s.accept_mode = 2;
       {s.account, s.instrument} = park_recent[random_below(park_recent.size())];
       park_stale_lookups++;
     end else begin
-      s.ord_type = TYPE_REPLACE;
-      s.accept_mode = 1;
-      {s.account, s.instrument} = fresh_pair();
-      s.fresh_ord = 1;
+      s.ord_valid = 0;
     end
 
     // Close the oldest pair, or open one with a fill
@@ -2073,10 +2237,12 @@ module szp_lookup_tb
       pair = park_held.pop_front();
       {s.exe_account, s.exe_instrument} = pair;
       s.want_free = 1;
-    end else begin
-      {s.exe_account, s.exe_instrument} = fresh_pair();
+    end else if (fresh_pair(pair, 1)) begin
+      {s.exe_account, s.exe_instrument} = pair;
       s.fill = 1;
       s.fresh_exe = 1;
+    end else begin
+      s.exe_valid = 0;
     end
   endtask
 
@@ -2117,14 +2283,22 @@ module szp_lookup_tb
 
   task automatic run_park();
     longint started;
+    string keys;
     random_traffic = 0;
-    if (!$value$plusargs("held=%d", park_target)) park_target = 160;
+    if (!$value$plusargs("keys=%s", keys)) keys = "pinned";
+    park_pinned = keys != "own";
+    if (!$value$plusargs("held=%d", park_target)) park_target = park_pinned ? 48 : 160;
     while (init_busy) step();
-    $display("park: %0d cycles of pair churn on one slot RAM, about %0d pairs held", run_cycles,
+    $display("park: %0d cycles of pair churn, %s keys, about %0d pairs held", run_cycles, keys,
              park_target);
-    started = cycle;
     for (int session = 0; session < SESSIONS; session++) park_next[session] = cycle + session;
     park_coid = 64'h4000_0000;
+    if (park_pinned) begin
+      find_pinned_pairs();
+      pin_fill();
+      for (int session = 0; session < SESSIONS; session++) park_next[session] = cycle + session;
+    end
+    started = cycle;
     park_phase = 1;
     while (cycle - started < run_cycles) begin
       step();
@@ -2151,8 +2325,8 @@ module szp_lookup_tb
     $display("park: budget peak %0d, %0d plans held off the slot RAMs, %0d refusals and %0d full reports allowed",
              pair_load_peak, pair_budget_denials, allowed_capacity_positions, allowed_exe_full);
     if (park_frees < run_cycles / 4) error("park: fewer frees than one in four cycles");
-    if (pair_parked_peak < 5) error("park: the removal queue did not fill past four");
-    if (pair_budget_denials == 0) error("park: no new entry was held off the slot RAMs");
+    if (park_pinned && pair_parked_peak < 5) error("park: the removal queue did not fill past four");
+    if (park_pinned && pair_budget_denials == 0) error("park: no new entry was held off the slot RAMs");
   endtask
 
   task automatic run_delete();
