@@ -411,7 +411,7 @@ without wire load). That leaves about 1.6 ns for the key and row multiplexers,
 the fanout to the macro address pins and their 50 ps setup, so the hash stays
 at S. Through the whole unit, with a quarter of the period taken before the
 slot's ports, the path from the slot's valid bits through the hash to the
-read-bank select of the slot RAMs has +196.9 ps after buffering (see Timing of
+read-bank select of the slot RAMs has +201.8 ps after buffering (see Timing of
 the verdict paths).
 
 A set of keys chosen against the hash can still fill both buckets of a key and
@@ -493,18 +493,21 @@ the removal is written at L+3. The location table's read data therefore ends
 at a register instead of reaching the slot RAM writes and the capacity verdict
 in the same cycle. A lookup of L+3 still reads the entry and treats it as
 absent. A new order whose insert overwrote the entry in place at L+2 keeps it,
-because the removal is dropped when it names the position of the previous
-cycle's insert.
+because the removal is dropped when it names the position of that insert. The
+position is compared with the insert at L+2 and the result is registered with
+it.
 
 A delete that misses on that path is retried by key. This happens when its
 handle was inserted again before the delete arrived, when it is sent twice, or
 when its order's insert has not landed yet. The retry waits in a queue of four
 entries for a cycle without an order lookup or a location read, reads the key's
 two buckets through the lookup port, and removes the entry only if it still holds
-the delete's handle and generation. An entry that a new order with the same
-COID overwrites in place while the retry reads is left alone. A lookup that
-finds an entry covered by a waiting retry reports it absent, so a delete takes
-effect for every slot after its own.
+the delete's handle and generation. The core compares the value it finds with
+the retry's one cycle after the read, beside the key compare, and registers the
+result, so the removal leaves registers as the location path's does. An entry
+that a new order with the same COID overwrites in place while the retry reads
+is left alone. A lookup that finds an entry covered by a waiting retry reports
+it absent, so a delete takes effect for every slot after its own.
 
 The normal path trusts the handle and generation, which name one order, and
 checks the key only against the bucket. The stash and the retry compare the
@@ -575,14 +578,24 @@ eight and a removal that finds the queue full.
        ``CAPACITY_COID`` verdict, each allowed by the rule of the interface
        specification
 
-The positions table places a new pair in the first free position of its two
-buckets, way 0 first, so in a lightly loaded table nearly every pair sits in
-way 0, position 0, and pairs that open and close meet on that RAM even without
-chosen keys. L can allocate two pairs and free one in a cycle, and the inserts
-and the removal of one slot reach the slot RAMs together at L+2. A parked
-removal drains only in a cycle in which its RAM has no other write, so four
-sessions that open a pair in every slot and close one in most of them keep it
-parked and fill any queue.
+The positions table places a new pair as the COID table places a new COID, in
+whichever of its two buckets has more free positions, with a tie and the first
+position tried set by a counter that advances in every cycle with a new
+placement. Both lanes of a slot start from the same count, and the order lane
+skips the slot RAM that the execution lane's pair takes, because the two
+inserts of a slot are written in one cycle. New pairs in lightly loaded buckets
+are therefore spread over the eight slot RAMs. When every new pair went to the
+first free position, way 0 first, nearly every pair sat in way 0, position 0,
+and pairs that open and close met on that RAM even without chosen keys.
+
+Keys chosen against the hash can still leave one free position in the two
+buckets of every new pair, for example when the pairs share a full way-1 bucket
+and each way-0 bucket holds three other pairs. Every insert and every free then
+meets that position's RAM whatever the counter says. L can allocate two pairs
+and free one in a cycle, and the inserts and the removal of one slot reach the
+slot RAMs together at L+2. A parked removal drains only in a cycle in which its
+RAM has no other write, so four sessions that open a pair in every slot and
+close one in most of them keep it parked and fill any queue.
 
 The positions queue holds eight removals and has a budget of its own. The two
 inserts of a slot reach the RAMs in one cycle, in which they can park only that
@@ -620,21 +633,41 @@ brings exposed this case.
      - Result
    * - ``lookup_park_small``
      - small, unit
-     - every live pair has a way-0 row of its own, found from the row hash, so
-       every insert and every free meets way 0, position 0; four sessions at
-       the full rate of the slot rule for 20,000 cycles, an order opening a
-       pair and a report closing the oldest pair or opening one with a fill in
+     - pairs found from the row hashes that share one full way-1 bucket, each
+       live pair with a way-0 bucket of its own whose other three positions
+       hold fillers, so every insert and every free meets position 0 (order
+       lane) or position 1 (execution lane) of way 0; four sessions at the
+       full rate of the slot rule for 20,000 cycles, an order opening a pair
+       and a report closing the oldest pair or opening one with a fill in
        every record slot
-     - 11,716 pairs opened, 11,541 freed, 6,610 removals parked, up to eight
-       at once, budget at eight, 2,789 plans held off the RAMs, 3,902 order
-       verdicts (of the four per slot) and 219 fills refused for capacity, each
-       allowed by the rule of the interface specification; every freed pair
-       misses and every held pair hits when looked up again
+     - 11,944 pairs opened, 12,000 freed (the 128 fillers freed before the run
+       included), 7,878 removals parked, up to eight at once, budget at eight,
+       997 plans held off the RAMs, 2,636 order verdicts (of the four per
+       slot) and 101 fills refused for capacity, each allowed by the rule of
+       the interface specification; every freed pair misses and every held
+       pair hits when looked up again
    * - ``lookup_park_large``
      - large, unit
      - the same
-     - 11,738 pairs opened, 11,566 freed, 6,619 removals parked, up to eight
-       at once, 2,941 plans held off the RAMs
+     - 11,956 pairs opened, 11,983 freed, 7,791 removals parked, up to eight
+       at once, 834 plans held off the RAMs, 2,172 order verdicts and 85
+       fills refused for capacity
+   * - ``lookup_spread_small``
+     - small, unit
+     - every live pair has a way-0 row of its own, found from the row hash,
+       with the traffic of ``lookup_park_small``
+     - 12,852 pairs opened, 11,833 freed, 1,204 removals parked, at most one
+       at once, no plan held off the RAMs, no refusal for capacity. With the
+       placement that always started at way 0, position 0 the same run
+       parked 6,595 removals, up to eight at once, held 2,883 plans off the
+       RAMs and refused 3,824 order verdicts and 206 fills
+   * - ``lookup_spread_large``
+     - large, unit
+     - the same
+     - 12,712 pairs opened, 11,983 freed, 1,303 removals parked, at most one
+       at once, no refusal for capacity. With the earlier placement the same
+       run parked 6,579 removals, held 2,842 plans off the RAMs and refused
+       3,950 order verdicts and 216 fills
 
 Cancels, gate cancels with their zero COID included, look up their COID and
 pair but change no table.
@@ -968,8 +1001,19 @@ parked removals and ``lookup.ord_reason``. The other six are the positions
 table's, at -9.1 ps from the chain move's valid register through the drain of
 the parked removals to the staged write address of slot RAM 0. The drain was
 then changed to pick the first parked removal of an idle RAM from the queue
-order alone, without the claims of the entries ahead of it, and that change
-has not been timed.
+order alone, without the claims of the entries ahead of it.
+
+With that drain, the keyed retry's value compare made at S+1 in the core and
+the positions table's rotating start, the unit has -2.6 ps after buffering (3
+failing endpoints, -4,877.4 ps as mapped), and no positions path fails.
+``szp_lookup_ai`` was not timed on its own with the rotating start. The
+three failing paths start at the register of the previous cycle's COID insert
+and pass the check that drops a location removal naming that insert's position
+on their way to ``lookup.ord_reason``. That check is now made a cycle early
+and registered with the removal, and the unit then meets the clock, with
++102.7 ps after buffering and no failing endpoint (-4,857.7 ps as mapped, on
+the unbuffered nets through the row hash). Its worst path runs from the keyed
+retry's stage valid register to ``lookup.ord_reason``.
 
 Audit and counters
 ------------------

@@ -123,13 +123,13 @@ tests pass on the tree itself.
    * - ``szp_lookup_ai_chk``, ``szp_cuckoo_core_chk``
      - positions budget removed (``place_room`` and ``move_room`` tied high),
        queue of eight
-     - ``lookup_park_small``: at 87,045 both "removal queue overflow" of
+     - ``lookup_park_small``: at 95,045 both "removal queue overflow" of
        ``szp_cuckoo_core`` and "parked removal queue overflow" of
        ``szp_lookup_ai``
    * - ``szp_lookup_ai_chk``, ``szp_cuckoo_core_chk``
      - positions budget removed and queue of four, the design before the
        budget
-     - ``lookup_park_small``: the same two at 86,455
+     - ``lookup_park_small``: the same two at 94,325
    * - ``szp_lookup_coid_chk``, ``szp_cuckoo_core_chk``
      - COID budget removed (``place_room`` and ``move_room`` tied high)
      - ``lookup_collide_small``: at 134,575 "removal budget of 9 exceeds the
@@ -209,14 +209,20 @@ there.
 ``positions_churn`` opens and closes pairs of 8 accounts and 16 instruments at
 the full rate of one session, with new orders, late fills, cancels, rejects and
 fills. The instruments are chosen so that every pair has a way-0 row of its
-own, which places every entry in way 0, position 0 and makes every free a
-removal from that RAM. ``lookup_park_small`` does the same in the lookup unit
-at the full rate of four sessions. It allows a ``CAPACITY_POSITIONS`` verdict
-or a full report beyond the count rule only under the waiting-removals rule of
-the specification, which is true for most of that run, so the check of those
-outcomes is weak there. Its main checks are the lookups: every pair freed
-during the run is looked up again, some of them within a few slots, and every
-freed and held pair is looked up after the run. ``positions_churn`` is listed as a known
+own. That placed every entry in way 0, position 0 while the positions table
+always started there, and the entries are now spread over the slot RAMs by
+the table's rotating start. ``lookup_park_small`` pins its pairs instead, at the
+full rate of four sessions. They share one full way-1 bucket, and each live
+pair has a way-0 bucket of its own whose other three positions hold fillers,
+so every insert and every free meets position 0 (order lane) or position 1
+(execution lane) of way 0 whatever the table's choice. It allows a
+``CAPACITY_POSITIONS`` verdict or a full report beyond the count rule only
+under the waiting-removals rule of the specification, which is true for most
+of that run, so the check of those outcomes is weak there. Its main checks are
+the lookups: every pair freed during the run is looked up again, some of them
+within a few slots, and every freed and held pair is looked up after the run.
+``lookup_spread_small`` runs the same traffic with the earlier keys, one way-0
+row per pair, and prints the refusals so that the placement can be compared. ``positions_churn`` is listed as a known
 issue: it frees 438 pairs in 6,000 records, short of its own target of one
 free in ten records, because live orders and filled positions keep most pairs
 open. The model matched every output of that run.
