@@ -77,6 +77,7 @@ module szp_lookup_coid
   // Core
   logic core_result_valid;
   logic core_result_hit;
+  logic core_result_expected;
   logic [VALUE_W-1:0] core_result_value;
   track_t core_result_track;
   target_t [1:0] insert_target;
@@ -122,7 +123,8 @@ module szp_lookup_coid
   logic location_pending;
   target_t location_pending_target;
   delete_t location_pending_entry;
-  target_t insert_last;
+  target_t location_next;
+  logic location_overwritten;
   logic location_apply;
 
   // Generation last removed per handle
@@ -172,8 +174,10 @@ module szp_lookup_coid
       .init_row         (init_index[ROW_W-1:0]),
       .lane_valid       (lane_valid),
       .lane_key         (lane_key),
+      .lane_expect      (retry_stage[1].value),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
+      .result_expected  (core_result_expected),
       .result_value     (core_result_value),
       .result_track     (core_result_track),
       .insert_target    (insert_target),
@@ -559,7 +563,9 @@ module szp_lookup_coid
     retry_push = delete_resolve && !location_remove;
   end
 
-  // Remove a retried key if it still holds the delete's handle and generation
+  // Remove a retried key if it still holds the delete's handle and generation. The core compares
+  // the found value with the retry's at S+1 and registers the result, so the compare stays off
+  // the path from the removal to the slot RAM writes.
   always_comb begin
     retry_target = '0;
     retry_target.valid = 1'b1;
@@ -568,9 +574,8 @@ module szp_lookup_coid
     retry_target.pos = core_result_track.loc.pos;
     retry_target.row = core_result_track.rows[core_result_track.loc.way];
     retry_target.sidx = core_result_track.loc.sidx;
-    retry_remove = retry_stage_valid[2] && core_result_hit
-        && core_result_value == retry_stage[2].value && core_result_track.loc.kind != LOC_NONE
-        && !retry_overwritten[2];
+    retry_remove = retry_stage_valid[2] && core_result_expected
+        && core_result_track.loc.kind != LOC_NONE && !retry_overwritten[2];
 
     remove_target = '0;
     if (location_apply) remove_target = location_pending_target;
@@ -579,20 +584,23 @@ module szp_lookup_coid
 
   // Register a matched removal, following this cycle's chain move, so that the location read
   // ends at a register. A new order's insert of the same key in the cycle between overwrites
-  // the entry in place, so the removal is then dropped.
+  // the entry in place, so the removal is then dropped. That insert is compared before the
+  // register, which keeps the compare off the path from the removal to the verdict.
+  assign location_next = follow_move(location_target, events.move);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       location_pending <= 1'b0;
-      insert_last <= '0;
+      location_overwritten <= 1'b0;
     end else begin
       location_pending <= location_remove;
-      insert_last <= insert_target[0];
+      location_overwritten <= target_same(location_next, insert_target[0]);
     end
-    location_pending_target <= follow_move(location_target, events.move);
+    location_pending_target <= location_next;
     location_pending_entry  <= '{key: delete_resolve_key, value: delete_resolve_value};
   end
 
-  assign location_apply = location_pending && !target_same(location_pending_target, insert_last);
+  assign location_apply = location_pending && !location_overwritten;
 
   // Keep retries until a cycle without an order or a location read
   always_comb begin
