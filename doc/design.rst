@@ -1155,9 +1155,10 @@ eight-entry queue of refused cancels. The queue's head is offered to the slot
 issue ahead of the match buffer and shares its credits. A venue that refuses
 again and again could keep the queue from emptying, so a counter per session
 counts the refused cancels that take a slot while a sweep match waits, and
-after eight of them the match takes the next slot. While a queue holds four or
-more, the session's ``s_exe`` is held, because up to three reports of the
-session can still be on their way to L+1 when ``tready`` drops.
+after eight of them the match takes the next slot. While four or more wait,
+counting a refusal already in the cycle in which it is pushed, the session's
+``s_exe`` is held, because up to three reports of the session can still be on
+their way to L+1 when ``tready`` drops.
 
 The slot issue places the head of a session's match buffer in that session's
 slot when no client order uses it, ahead of any readback. Client records have

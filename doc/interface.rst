@@ -1617,7 +1617,7 @@ in these cases, in which ``tready`` drops:
 * on a ``tlast`` beat fewer than 6 cycles after the stream's previous completion, and after a short record (see `Record framing`_),
 * on ``s_ord`` only, when the egress buffer of a stalled ``m_ord`` or ``m_rsp`` of the session already holds 3 or more decisions (each buffer holds 5 decisions, and at most 3 can still be in flight when ``tready`` drops),
 * on ``s_ord`` only, while its session has gate cancels waiting (see `Kill switch and mass cancel`_),
-* on ``s_exe`` only, while its session has 4 or more gate cancels after refused cancels waiting for a slot (see `Gate cancels after a refused cancel`_),
+* on ``s_exe`` only, while its session has 4 or more gate cancels after refused cancels waiting for a slot, each counted from the cycle after its refusing report's L up to and including the cycle in which it takes a slot, as for bit 8+\ *s* of ``KILL_STATUS`` (see `Waiting bits and the hold of s_ord`_),
 * while the audit FIFO holds 80 or more records of slots, which happens only while ``m_aud_tready`` is low (see `Audit stream`_).
 
 ``s_ref`` is backpressured while its table write waits for a free cycle.

@@ -345,8 +345,10 @@ module szp_kill
       end
     end
 
-    // Hold the session's reports while its queue could not take every report in flight
-    assign report_hold[s] = resend_count[s] >= RESEND_COUNT_W'(RESEND_HOLD_LEVEL);
+    // Hold the session's reports while its queue could not take every report in flight. A
+    // refusal counts from the cycle it is pushed, as it does for the waiting bit.
+    assign report_hold[s] = resend_count[s] + RESEND_COUNT_W'(resend_push[s])
+        >= RESEND_COUNT_W'(RESEND_HOLD_LEVEL);
 
     always_ff @(posedge clk) begin
       if (rst) begin

@@ -1584,8 +1584,10 @@ module tb_szp_kill
     bit held_before;
     bit refusing;
     int start;
+    int held_cycles;
     drop_percent = 0;
     return_delay = 60;
+    held_cycles = 0;
     next_handle = NUM_HANDLES / 2;
     governed = 0;
     resend_offered = 0;
@@ -1618,6 +1620,7 @@ module tb_szp_kill
       automatic int session = cycle % NUM_SESSIONS;
       automatic int offers_before = offered[0].size();
       automatic bit match_waiting;
+      automatic bit took_resend = 1'b0;
       idle_inputs();
       cycle_body();
       #0;
@@ -1629,6 +1632,7 @@ module tb_szp_kill
         automatic int handle = offered[0][offered[0].size()-1];
         if (handle >= NUM_HANDLES / 2) begin
           resend_offered++;
+          took_resend = 1'b1;
           if (match_waiting) run++;
           if (run > worst_run) worst_run = run;
           if (run > 8) begin
@@ -1641,6 +1645,32 @@ module tb_szp_kill
           run = 0;
         end
       end
+
+      // Drive the refusal one cycle after its L
+      if (taps.exists(cycle)) begin
+        automatic tap_t tap = taps[cycle];
+        recancel.valid = 1'b1;
+        recancel.cancel = 1'b1;
+        recancel.session = '0;
+        recancel.account = '0;
+        recancel.handle = HANDLE_W'(tap.handle);
+        recancel.generation = GEN_W'(tap.generation);
+        recancel.launch = STAMP_W'(tap.completion + DECISION_LATENCY);
+        live[tap.handle] = '{session: 0, account: 0, generation: tap.generation};
+        governed++;
+        taps.delete(cycle);
+      end
+
+      // Check the s_exe hold, which counts a refusal as waiting from the cycle after its L up to
+      // the cycle of its slot. The hold is combinational on the refusal driven above, so give it
+      // time to settle.
+      #1;
+      if (report_hold[0] != (governed - resend_offered + int'(took_resend) >= 4)) begin
+        $display("ERROR cycle %0d: report hold %b with %0d gate cancels after refused cancels waiting",
+                 cycle, report_hold[0], governed - resend_offered + int'(took_resend));
+        errors++;
+      end
+      if (governed - resend_offered + int'(took_resend) >= 4) held_cycles++;
 
       // Refuse on every report slot of session 0 that the framer spacing and s_exe allow, until
       // the sweep has offered every order
@@ -1669,20 +1699,6 @@ module tb_szp_kill
       end
       held_before = report_hold[0];
 
-      // Drive the refusal one cycle after its L
-      if (taps.exists(cycle)) begin
-        automatic tap_t tap = taps[cycle];
-        recancel.valid = 1'b1;
-        recancel.cancel = 1'b1;
-        recancel.session = '0;
-        recancel.account = '0;
-        recancel.handle = HANDLE_W'(tap.handle);
-        recancel.generation = GEN_W'(tap.generation);
-        recancel.launch = STAMP_W'(tap.completion + DECISION_LATENCY);
-        live[tap.handle] = '{session: 0, account: 0, generation: tap.generation};
-        governed++;
-        taps.delete(cycle);
-      end
       check_status();
       step();
       if (cycle - start > 60_000) begin
@@ -1694,6 +1710,11 @@ module tb_szp_kill
     offered[0].delete();
     $display("cycle %0d: %0d sweep gate cancels, %0d refused cancels under the kill, %0d sent again, at most %0d in a row ahead of a waiting match",
              cycle, sweep_offered.size(), governed, resend_offered, worst_run);
+    $display("s_exe held in %0d cycles with four or more waiting", held_cycles);
+    if (held_cycles == 0) begin
+      $display("ERROR four gate cancels after refused cancels never waited at once");
+      errors++;
+    end
     if (sweep_offered != sweep_expected) begin
       $display("ERROR sweep offered %0d gate cancels, model %0d, or in another order",
                sweep_offered.size(), sweep_expected.size());
