@@ -1245,7 +1245,8 @@ so every further match of the session in one block delays that session's sweep
 by a cycle, and a full match buffer delays it for the cycles it stays full.
 The summary also tracks whether each order has a cancel pending, and the sweep
 passes over an order that has one when it reads the order's block, because its
-gate cancel would be dropped at L. Such orders cost the sweep no slot and no
+gate cancel would be dropped at L. `Sweep reads`_ gives the cycle of each read
+and the records that it sees. Such orders cost the sweep no slot and no
 time. The sessions share the summary's read port. Sessions at the same block share
 each read and sessions at different blocks take turns, so one session's matches
 can slow another session's sweep but never stop it.
@@ -1385,6 +1386,58 @@ own gate cancels need to leave once its match buffer and its four gate cancels
 in flight are full. Together with the bound on the *n*-th gate cancel, this
 bounds the cycle in which bit 8+\ *s* clears.
 
+Sweep reads
+~~~~~~~~~~~
+
+The sweep reads the summary one block of 512 handles per cycle, where block
+*b* holds the handles 512\ *b* to 512\ *b*\ +511. It starts in cycle *S*,
+which is Tk+23 when no other kill is in progress and otherwise follows from
+`Status and the interrupt`_, and reads block 0 in that cycle.
+
+A read made in cycle *r* shows every order as it stands after each record whose
+L is *r*-2 or earlier, and it shows no change made by a record whose L is
+*r*-1 or later. The changes that a read can show are these:
+
+* an order becomes live when it is accepted,
+* its cancel pending is set when a client cancel or a gate cancel of it is
+  accepted,
+* its cancel pending is cleared when the venue refuses that cancel,
+* it is no longer live when it goes terminal.
+
+Each session of the sweep takes its matches in block *b* from one read of the
+block, called the session's read of block *b* here. A match is an order of the
+session that this read shows live, targeted by the sweep and without a cancel
+pending. When no session of the sweep has a match in a block below *b*, every
+session reads block *b* in cycle *S*\ +\ *b*. Otherwise the session's read of
+block *b* comes no earlier than *S*\ +\ *b* and, under the conditions of that
+bound, no later than the bound on the last block in `Order and timing`_. The
+sweep can also read a block ahead for a session that still holds matches of an
+earlier block, and such a read is not the session's read of the block.
+
+The data of the session's read of block *b* made in cycle *r* is compared in
+cycle *r*\ +1. Its matches enter the session's match buffer one per cycle from
+*r*\ +2 on, in ascending handle order, while the buffer has room for them (it
+holds 8). Once a read of another block has replaced the data of block *b*, the
+block is read again before the session's next match in it enters the buffer. A
+match enters in cycle *e* only when every read of block *b* that the sweep
+makes, for any session, from cycle *r* up to *e*-2 still shows it as a match.
+The sweep passes over a match that a later read no longer shows, at no cost.
+
+It follows for an order of block *b* whose cancel pending is set, or that ends,
+by a record at L:
+
+* when L is *r*-2 or earlier, the sweep passes over it at no cost, and this is
+  always so when L is *S*\ +\ *b*-2 or earlier,
+* when L is *r*-1 or later, it can still enter the match buffer. Its gate
+  cancel then takes a slot and is dropped at its own L, and until then it
+  holds ``s_ord`` as `Waiting bits and the hold of s_ord`_ states.
+
+An order whose cancel the venue refuses at L is a match when L is *r*-2 or
+earlier, and otherwise the sweep passes over it. A refusing report whose L is
+*r*-1 or later always completes at or after the kill's boundary, so the order
+then receives a gate cancel after a refused cancel as
+`Gate cancels after a refused cancel`_ states.
+
 Waiting bits and the hold of s_ord
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1397,15 +1450,11 @@ cycles after ``tready`` drops. One session's gate cancels take at least
 ``SESSION_CANCEL_GAP`` times their number, and 1,000 gate cancels on one
 session need at least 6,000 cycles of ``m_ord`` by themselves.
 
-The sweep reads the summary one block of 512 handles per cycle. The data of a
-read made in cycle *r* is compared in cycle *r*\ +1, and the matches of session
-*s* in it enter the session's match buffer one per cycle from *r*\ +2 on, in
-ascending handle order, while the buffer has room for them (it holds 8). A
-match is in the buffer from the cycle after it enters until the cycle in which
-its gate cancel takes a slot. The sweep finishes session *s* in the later of
-two cycles: two cycles after it reads the session's last block (the block of
-the highest handles), and the cycle after the session's last match enters the
-buffer.
+The sweep finishes session *s* in the later of two cycles: two cycles after
+the session's read of its last block (the block of the highest handles, see
+`Sweep reads`_), and the cycle after the session's last match enters its match
+buffer. A match is in the buffer from the cycle after it enters until the cycle
+in which its gate cancel takes a slot.
 
 Bit 8+\ *s* reads 1 in cycle *t* exactly when one or more of these is true:
 
