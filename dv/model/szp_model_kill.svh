@@ -81,6 +81,9 @@ class szp_kill_candidate;
 
   // A later gate cancel of the same sweep went out first
   bit passed;
+
+  // Slot of the record that first ruled out a gate cancel not yet sent, or -1
+  longint ruled_slot = -1;
 endclass
 
 // A gate cancel seen on m_ord, placed in the serialization order once its audit record names its
@@ -493,6 +496,22 @@ class szp_kill_model;
     return count;
   endfunction
 
+  // Cycles in which each gate cancel sent again of a session surely waits for a slot, from the
+  // cycle after its report's L to its slot. One dropped at L took its slot no earlier than the
+  // record that ruled it out, and one never seen counts only in the first cycle.
+  function void resend_waits(int session, ref longint starts[$], ref longint ends[$]);
+    starts.delete();
+    ends.delete();
+    foreach (resends[session][k]) begin
+      szp_kill_candidate candidate = resends[session][k];
+      longint last = candidate.trigger + 1;
+      if (candidate.sent) last = candidate.slot;
+      else if (candidate.ruled_slot > last) last = candidate.ruled_slot;
+      starts.push_back(candidate.trigger + 1);
+      ends.push_back(last);
+    end
+  endfunction
+
   // Last cycle in which s_ord of a session may be held for gate cancels, as known at a cycle: while
   // one is owed, until each sweep with a match on the session has read its last block, and for a
   // gate cancel ruled out before it was sent, until it can have been dropped at its L behind the
@@ -628,6 +647,8 @@ class szp_kill_model;
   // can still wait in the design until it is dropped at its L
   function void retired(szp_kill_candidate candidate, bit was_due, longint ledger);
     if (was_due && !owed(candidate)) waiting[candidate.session]--;
+    if (!candidate.sent && candidate.ruled_slot < 0 && ledger >= 0)
+      candidate.ruled_slot = ledger - LEDGER_STAGE;
     if (!candidate.sent && ledger > last_drop[candidate.session])
       last_drop[candidate.session] = ledger;
   endfunction

@@ -169,6 +169,8 @@ class szp_tb_env;
       exec_inputs[session].sample(cycle);
       forward_sinks[session].sample(cycle);
       reject_sinks[session].sample(cycle);
+      if (!misc.rst && exec_inputs[session].vif.tvalid && exec_inputs[session].vif.tready)
+        board.exec_beat(session, cycle);
       if (forward_sinks[session].last_stall == cycle || reject_sinks[session].last_stall == cycle) begin
         order_inputs[session].stall_allowed_until = cycle + 64;
         exec_inputs[session].stall_allowed_until  = cycle + 64;
@@ -861,6 +863,7 @@ class szp_tb_env;
     if (finished) return;
     finished = 1;
     board.report_latency();
+    board.check_exec_beats();
     board.audit.finish();
     $display(
         "orders %0d (accepted %0d, rejected %0d), reports %0d, anomalies %0d, free outcomes %0d",

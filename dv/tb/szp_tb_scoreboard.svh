@@ -81,6 +81,9 @@ class szp_tb_scoreboard;
   // Audit stream check
   szp_tb_audit_monitor audit;
 
+  // Cycles of s_exe beats taken once a kill was written, for the hold of s_exe
+  longint exec_beats[MAX_SESSIONS][$];
+
   function new(szp_gate_model model, int num_sessions);
     this.model = model;
     this.num_sessions = num_sessions;
@@ -92,6 +95,7 @@ class szp_tb_scoreboard;
   endfunction
 
   function void reset();
+    check_exec_beats();
     serial.delete();
     account_counts.delete();
     counter_events.delete();
@@ -103,9 +107,67 @@ class szp_tb_scoreboard;
       unplaced[session].delete();
       order_slots[session].delete();
       last_gate_slot[session] = -1;
+      exec_beats[session].delete();
     end
     applied_key = -1;
     model.reset();
+  endfunction
+
+  function void exec_beat(int session, longint cycle);
+    if (model.kill.armed()) exec_beats[session].push_back(cycle);
+  endfunction
+
+  // No s_exe beat is taken in a cycle in which four or more gate cancels sent again of the
+  // session wait for a slot. The waits are lower bounds where a slot is not seen.
+  function void check_exec_beats();
+    int checked = 0;
+    int errors = 0;
+    longint held_cycles = 0;
+    for (int session = 0; session < num_sessions; session++) begin
+      longint starts[$];
+      longint ends[$];
+      int change[longint];
+      longint cycle;
+      longint previous;
+      int count = 0;
+      int next_beat = 0;
+      model.kill.resend_waits(session, starts, ends);
+      foreach (starts[k]) begin
+        if (ends[k] < starts[k]) continue;
+        change[starts[k]] = change.exists(starts[k]) ? change[starts[k]] + 1 : 1;
+        change[ends[k] + 1] = change.exists(ends[k] + 1) ? change[ends[k] + 1] - 1 : -1;
+      end
+      checked += exec_beats[session].size();
+
+      // Walk the count changes in cycle order and test the beats of each stretch
+      if (change.first(cycle)) begin
+        previous = cycle;
+        do begin
+          if (count >= szp_kill_model::RESEND_EXEC_HOLD) begin
+            held_cycles += cycle - previous;
+            while (next_beat < exec_beats[session].size() &&
+                   exec_beats[session][next_beat] < cycle) begin
+              if (exec_beats[session][next_beat] >= previous) begin
+                errors++;
+                if (errors <= 5) begin
+                  szp_tb_log::error($sformatf(
+                                    "s_exe[%0d] took a beat at cycle %0d while %0d gate cancels sent again waited for a slot",
+                                    session, exec_beats[session][next_beat], count));
+                end
+              end
+              next_beat++;
+            end
+          end
+          count += change[cycle];
+          previous = cycle;
+        end while (change.next(cycle));
+      end
+      exec_beats[session].delete();
+    end
+    if (checked > 0 || held_cycles > 0) begin
+      $display("s_exe hold: %0d beats checked, %0d cycles with four or more gate cancels sent again waiting, %0d beats in them",
+               checked, held_cycles, errors);
+    end
   endfunction
 
   function bit busy();
