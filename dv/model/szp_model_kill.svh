@@ -82,8 +82,10 @@ class szp_kill_candidate;
   // A later gate cancel of the same sweep went out first
   bit passed;
 
-  // Slot of the record that first ruled out a gate cancel not yet sent, or -1
+  // Slot of the record that first ruled out a gate cancel not yet sent, or -1, and whether the
+  // order already had a cancel pending at the boundary
   longint ruled_slot = -1;
+  bit pending_at_boundary;
 endclass
 
 // A gate cancel seen on m_ord, placed in the serialization order once its audit record names its
@@ -99,10 +101,6 @@ class szp_gate_cancel_txn extends szp_txn;
 endclass
 
 class szp_kill_model;
-  // Cycles from the later of a gate cancel's ruling out and the session's previous gate cancel on
-  // m_ord to the cycle after it is dropped at L, beyond the session's gap
-  localparam longint DROP_MARGIN = 40;
-
   // Bound on the first beat of a gate cancel sent again, T + 64 + (j + 5) gaps, for a report
   // completing at T with j such gate cancels of its session waiting ahead of it
   localparam longint RESEND_LEAD = 64;
@@ -159,11 +157,10 @@ class szp_kill_model;
   int wire_count;
   longint wire_last_beat;
 
-  // Gate cancels each session still owes, the first beat of its latest on m_ord and the latest
-  // ledger cycle at which one of its owed gate cancels was ruled out, for the s_ord hold
+  // Gate cancels each session still owes, and the sweep matches ruled out late enough that their
+  // gate cancels may have taken a slot and been dropped at L, for the s_ord hold
   int waiting[MAX_SESSIONS];
-  longint wire_first[MAX_SESSIONS];
-  longint last_drop[MAX_SESSIONS];
+  szp_kill_candidate drops[MAX_SESSIONS][$];
 
   // Records by type that reach L while a gate cancel of their order is due, and after it was
   // applied while the order is still live
@@ -215,8 +212,7 @@ class szp_kill_model;
     wire_last_beat = -1;
     for (int session = 0; session < MAX_SESSIONS; session++) begin
       waiting[session] = 0;
-      wire_first[session] = -1000;
-      last_drop[session] = -1000;
+      drops[session].delete();
     end
   endfunction
 
@@ -513,12 +509,10 @@ class szp_kill_model;
   endfunction
 
   // Last cycle in which s_ord of a session may be held for gate cancels, as known at a cycle: while
-  // one is owed, until each sweep with a match on the session has read its last block, and for a
-  // gate cancel ruled out before it was sent, until it can have been dropped at its L behind the
-  // session's latest gate cancel on m_ord
+  // one is owed, and until each sweep with a match on the session has read its last block. A gate
+  // cancel dropped at L is judged later, once its slot can be worked out.
   function longint hold_until(int session, longint cycle);
     longint latest = -1;
-    longint drop;
     if (waiting[session] > 0) latest = cycle + 2;
     foreach (events[k]) begin
       szp_kill_event kill = events[k];
@@ -530,10 +524,28 @@ class szp_kill_model;
       else bound = sweep_read_bound(kill, session) + 1;
       if (bound > latest) latest = bound;
     end
-    drop = (last_drop[session] > wire_first[session] ? last_drop[session] : wire_first[session]) +
-        cancel_gap[session] + DROP_MARGIN;
-    if (last_drop[session] >= 0 && drop > latest) latest = drop;
     return latest;
+  endfunction
+
+  // A sweep match whose order was ruled out by a record with L of S+b-2 or earlier, b being its
+  // block, is passed over. Later, its gate cancel can take a slot and be dropped at its own L. An
+  // order with a cancel pending at the boundary is a match only after the venue refused that
+  // cancel.
+  function bit may_drop(szp_kill_candidate candidate);
+    longint block = longint'(candidate.handle / BLOCK_HANDLES);
+    if (candidate.resend || candidate.sent || candidate.ruled_slot < 0) return 0;
+    if (candidate.pending_at_boundary && !refused_since(candidate)) return 0;
+    return candidate.ruled_slot + LEDGER_STAGE >=
+        candidate.kill.write_cycle + SWEEP_START + block - 1;
+  endfunction
+
+  function bit refused_since(szp_kill_candidate candidate);
+    if (!candidates.exists(candidate.handle)) return 0;
+    foreach (candidates[candidate.handle][k]) begin
+      szp_kill_candidate other = candidates[candidate.handle][k];
+      if (other.resend && other.generation == candidate.generation) return 1;
+    end
+    return 0;
   endfunction
 
   // At quiescence no live order of a killed target is left without a cancel pending
@@ -597,6 +609,7 @@ class szp_kill_model;
       candidate.generation = order.generation;
       candidate.session = session;
       candidate.excused = order.cancel_pending;
+      candidate.pending_at_boundary = order.cancel_pending;
       if (!candidate.excused) waiting[session]++;
       open_count++;
       candidates[handle].push_back(candidate);
@@ -647,10 +660,10 @@ class szp_kill_model;
   // can still wait in the design until it is dropped at its L
   function void retired(szp_kill_candidate candidate, bit was_due, longint ledger);
     if (was_due && !owed(candidate)) waiting[candidate.session]--;
-    if (!candidate.sent && candidate.ruled_slot < 0 && ledger >= 0)
+    if (!candidate.sent && candidate.ruled_slot < 0 && ledger >= 0) begin
       candidate.ruled_slot = ledger - LEDGER_STAGE;
-    if (!candidate.sent && ledger > last_drop[candidate.session])
-      last_drop[candidate.session] = ledger;
+      if (may_drop(candidate)) drops[candidate.session].push_back(candidate);
+    end
   endfunction
 
   // A client cancel was accepted, so the gate cancel is dropped unless the venue refuses that
@@ -724,7 +737,6 @@ class szp_kill_model;
     txn.decided = 1;
     wire_count++;
     if (last > wire_last_beat) wire_last_beat = last;
-    if (first > wire_first[session]) wire_first[session] = first;
     return txn;
   endfunction
 

@@ -141,6 +141,7 @@ class szp_tb_env;
   function void audit_step();
     board.audit.step(cycle);
     if (board.audit.occupancy_bound(cycle) < board.audit.high_water) return;
+    if (model.kill.armed()) board.audit_full[cycle] = 1;
     for (int session = 0; session < num_sessions; session++) begin
       if (order_inputs[session].stall_allowed_until < cycle + 2)
         order_inputs[session].stall_allowed_until = cycle + 2;

@@ -84,6 +84,9 @@ class szp_tb_scoreboard;
   // Cycles of s_exe beats taken once a kill was written, for the hold of s_exe
   longint exec_beats[MAX_SESSIONS][$];
 
+  // Cycles in which the audit FIFO can hold its high water of records of slots
+  bit audit_full[longint];
+
   function new(szp_gate_model model, int num_sessions);
     this.model = model;
     this.num_sessions = num_sessions;
@@ -97,6 +100,7 @@ class szp_tb_scoreboard;
   function void reset();
     check_exec_beats();
     serial.delete();
+    audit_full.delete();
     account_counts.delete();
     counter_events.delete();
     references_dropped = 0;

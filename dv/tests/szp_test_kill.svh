@@ -6,6 +6,11 @@ virtual class szp_test_kill_base extends szp_test;
   localparam int KILL_DONE = 1;
   localparam int IRQ_KILL_DONE = 1;
 
+  // Gate cancels of a session that can be in flight at once, and how far the search for the slot
+  // of a gate cancel dropped at L runs
+  localparam int CREDITS = 4;
+  localparam longint SLOT_SEARCH = 20000;
+
   int write_lead;
   bit frozen;
   szp_tb_venue_action stash[MAX_SESSIONS][$];
@@ -67,6 +72,12 @@ virtual class szp_test_kill_base extends szp_test;
         if (env.model.kill.resends_waiting(session) + refusals >= szp_kill_model::RESEND_EXEC_HOLD &&
             env.exec_inputs[session].deferred_until < env.misc.cycle + 2)
           env.exec_inputs[session].deferred_until = env.misc.cycle + 2;
+
+        // A gate cancel dropped at L shows no slot, so a stall that only it explains is judged
+        // once the slots of the session's other gate cancels are known
+        if (env.model.kill.drops[session].size() > 0 &&
+            env.order_inputs[session].deferred_until < env.misc.cycle + 2)
+          env.order_inputs[session].deferred_until = env.misc.cycle + 2;
       end
     end
   endtask
@@ -215,6 +226,7 @@ virtual class szp_test_kill_base extends szp_test;
     // Let the last gate cancels finish and reach the model
     env.wait_cycles(int'(RECORD_BEATS) + env.board.hold + 40);
     check_held();
+    check_drop_holds();
   endtask
 
   // No s_ord beat is taken from the first to the last gate cancel of one sweep on a session, nor
@@ -260,6 +272,170 @@ virtual class szp_test_kill_base extends szp_test;
       end
     end
   endfunction
+
+  // Cycles in which each gate cancel that may have been dropped at L holds s_ord of its session.
+  // Its match enters the buffer no earlier than two cycles after the read at S+b. A gate cancel
+  // of the same sweep on a higher handle that took a slot bounds its own slot, and otherwise it
+  // takes the first slot of the session with no order record, no audit hold and a free credit once
+  // it heads the offer. Its hold ends at its L.
+  function void drop_windows(int session, ref longint starts[$], ref longint ends[$]);
+    szp_kill_model kills = env.model.kill;
+    szp_kill_candidate tail[$];
+    longint tail_slots[$];
+    longint credit_from[$];
+    longint credit_to[$];
+    starts.delete();
+    ends.delete();
+
+    // Credits held by the gate cancels seen on m_ord
+    foreach (kills.events[e]) begin
+      szp_kill_event kill = kills.events[e];
+      foreach (kill.sent_slots[session][n]) begin
+        credit_from.push_back(kill.sent_slots[session][n] + 1);
+        credit_to.push_back(kill.sent_beats[session][n] - 1);
+      end
+    end
+    foreach (kills.resends[session][k]) begin
+      if (!kills.resends[session][k].sent) continue;
+      credit_from.push_back(kills.resends[session][k].slot + 1);
+      credit_to.push_back(kills.resends[session][k].first_beat - 1);
+    end
+
+    // Bound each by a later gate cancel of its sweep, or keep it for the search
+    foreach (kills.drops[session][k]) begin
+      szp_kill_candidate drop = kills.drops[session][k];
+      longint behind = -1;
+      if (drop.sent) continue;
+      foreach (drop.kill.sent_slots[session][n]) begin
+        if (drop.kill.sent_late[session][n] || drop.kill.sent_handles[session][n] <= drop.handle)
+          continue;
+        if (behind < 0 || drop.kill.sent_slots[session][n] < behind)
+          behind = drop.kill.sent_slots[session][n];
+      end
+      if (behind < 0) begin
+        tail.push_back(drop);
+        continue;
+      end
+      starts.push_back(earliest_hold(drop));
+      ends.push_back(behind - 1 + LEDGER_STAGE);
+    end
+
+    // Search the slots of the rest in the order of the offer
+    tail.sort() with (longint'(item.kill.id) * 1_000_000 + longint'(item.handle));
+    foreach (tail[k]) begin
+      longint first = first_slot(tail[k]);
+      longint slot = first;
+      if (tail_slots.size() > 0 && tail_slots[$] + 1 > slot) slot = tail_slots[$] + 1;
+      while (slot < first + SLOT_SEARCH && !slot_free(session, slot, credit_from, credit_to)) slot++;
+      tail_slots.push_back(slot);
+      credit_from.push_back(slot + 1);
+      credit_to.push_back(slot + LEDGER_STAGE);
+      starts.push_back(earliest_hold(tail[k]));
+      ends.push_back(slot + LEDGER_STAGE);
+    end
+  endfunction
+
+  // A match enters the buffer two cycles after a read at S+b or later, and holds from the next
+  function longint earliest_hold(szp_kill_candidate drop);
+    return drop.kill.write_cycle + szp_kill_model::SWEEP_START +
+        longint'(drop.handle / szp_kill_model::BLOCK_HANDLES) + 3;
+  endfunction
+
+  // Cycle by which a match is surely in the buffer with every match ahead of it gone. The
+  // session's read of block b comes at S+b when no sweep match lies below the block, and
+  // otherwise by the bound on the last block.
+  function longint first_slot(szp_kill_candidate drop);
+    szp_kill_model kills = env.model.kill;
+    int block = drop.handle / szp_kill_model::BLOCK_HANDLES;
+    int preceding = 0;
+    bit lower = 0;
+    longint read;
+    longint slot;
+    longint ahead = -1;
+    for (int session = 0; session < env.num_sessions; session++) begin
+      foreach (drop.kill.found_list[session][n]) begin
+        szp_kill_candidate found = drop.kill.found_list[session][n];
+        if (!found.sent && !kills.may_drop(found)) continue;
+        if (found.handle < block * szp_kill_model::BLOCK_HANDLES) lower = 1;
+        else if (session == drop.session && found.handle / szp_kill_model::BLOCK_HANDLES == block &&
+                 found.handle < drop.handle)
+          preceding++;
+      end
+    end
+    if (!drop.kill.overlapped && !lower)
+      read = drop.kill.write_cycle + szp_kill_model::SWEEP_START + longint'(block);
+    else read = kills.sweep_read_bound(drop.kill, drop.session);
+
+    // Sweep gate cancels ahead of it in the match buffer took their slots first
+    foreach (kills.events[e]) begin
+      szp_kill_event kill = kills.events[e];
+      if (kill.id > drop.kill.id) continue;
+      foreach (kill.sent_slots[drop.session][n]) begin
+        if (kill == drop.kill && kill.sent_handles[drop.session][n] > drop.handle) continue;
+        if (kill.sent_slots[drop.session][n] > ahead) ahead = kill.sent_slots[drop.session][n];
+      end
+    end
+    slot = read + 3 + longint'(preceding);
+    if (ahead + 1 > slot) slot = ahead + 1;
+    return slot;
+  endfunction
+
+  // A slot of the session with no order record, no audit hold, no gate cancel sent again waiting
+  // ahead and a free credit
+  function bit slot_free(int session, longint slot, ref longint credit_from[$],
+                         ref longint credit_to[$]);
+    int held = 0;
+    if (slot % longint'(env.num_sessions) != longint'(session)) return 0;
+    if (env.board.order_slots[session].exists(slot)) return 0;
+    for (longint cycle = slot - 2; cycle <= slot; cycle++) if (env.board.audit_full.exists(cycle)) return 0;
+    foreach (env.model.kill.resends[session][k]) begin
+      szp_kill_candidate resend = env.model.kill.resends[session][k];
+      longint last = resend.sent ? resend.slot : resend.ruled_slot;
+      if (resend.trigger < slot && last >= slot) return 0;
+    end
+    foreach (credit_from[k]) if (credit_from[k] <= slot && slot <= credit_to[k]) held++;
+    return held < CREDITS;
+  endfunction
+
+  // Judge the s_ord stalls kept for later against the gate cancels that may have been dropped at L
+  task check_drop_holds();
+    int judged = 0;
+    int windows = 0;
+    longint closest = -1;
+    for (int session = 0; session < env.num_sessions; session++) begin
+      longint starts[$];
+      longint ends[$];
+      int errors = 0;
+      if (env.order_inputs[session].deferred.size() == 0) continue;
+      drop_windows(session, starts, ends);
+      windows += starts.size();
+      foreach (env.order_inputs[session].deferred[k]) begin
+        longint cycle = env.order_inputs[session].deferred[k];
+        longint margin = -1;
+        foreach (starts[w]) begin
+          if (cycle >= starts[w] && cycle <= ends[w] && ends[w] - cycle > margin)
+            margin = ends[w] - cycle;
+        end
+        judged++;
+        if (margin >= 0) begin
+          if (closest < 0 || margin < closest) closest = margin;
+          continue;
+        end
+        errors++;
+        if (errors <= 5) begin
+          szp_tb_log::error($sformatf(
+                            "s_ord[%0d]: tready low at cycle %0d with no cause, no gate cancel dropped at L can hold it then",
+                            session, cycle));
+          show_neighbours(session, cycle);
+        end
+      end
+      env.order_inputs[session].deferred.delete();
+    end
+    if (judged > 0) begin
+      step($sformatf("%0d s_ord stalls checked against %0d gate cancels that may have been dropped at L, the latest %0d cycles before its L",
+                     judged, windows, closest));
+    end
+  endtask
 
   // Each s_exe stall kept for later is legal when four or more gate cancels sent again wait for a
   // slot in that cycle
@@ -380,13 +556,19 @@ virtual class szp_test_kill_base extends szp_test;
   endtask
 
   task finish_kill_checks();
+    int drops = 0;
     wait_owed_cancels();
     check_held();
+    check_drop_holds();
     check_exec_holds();
     void'(env.model.kill.missing());
     void'(env.model.kill.stranded(env.cycle));
     step($sformatf("%0d gate cancels sent again after a refusal, %0d still owed",
                    env.model.kill.resends_sent, env.model.kill.due()));
+    for (int session = 0; session < env.num_sessions; session++)
+      drops += env.model.kill.drops[session].size();
+    step($sformatf("%0d sweep matches ruled out late enough that their gate cancels may have been dropped at L",
+                   drops));
     env.finish_checks();
   endtask
 endclass
