@@ -529,21 +529,23 @@ class szp_kill_model;
 
   // A sweep match whose order was ruled out by a record with L of S+b-2 or earlier, b being its
   // block, is passed over. Later, its gate cancel can take a slot and be dropped at its own L. An
-  // order with a cancel pending at the boundary is a match only after the venue refused that
-  // cancel.
+  // order with a cancel pending at the boundary is a match only when the venue refused that
+  // cancel at an L two or more cycles before the read, which comes by the last-block bound.
   function bit may_drop(szp_kill_candidate candidate);
     longint block = longint'(candidate.handle / BLOCK_HANDLES);
     if (candidate.resend || candidate.sent || candidate.ruled_slot < 0) return 0;
-    if (candidate.pending_at_boundary && !refused_since(candidate)) return 0;
+    if (candidate.pending_at_boundary && !refused_before_read(candidate)) return 0;
     return candidate.ruled_slot + LEDGER_STAGE >=
         candidate.kill.write_cycle + SWEEP_START + block - 1;
   endfunction
 
-  function bit refused_since(szp_kill_candidate candidate);
+  function bit refused_before_read(szp_kill_candidate candidate);
+    longint read = sweep_read_bound(candidate.kill, candidate.session);
     if (!candidates.exists(candidate.handle)) return 0;
     foreach (candidates[candidate.handle][k]) begin
       szp_kill_candidate other = candidates[candidate.handle][k];
-      if (other.resend && other.generation == candidate.generation) return 1;
+      if (other.resend && other.generation == candidate.generation && other.trigger <= read - 2)
+        return 1;
     end
     return 0;
   endfunction
