@@ -136,9 +136,21 @@ tests pass on the tree itself.
        queue" of ``szp_lookup_coid``, then at 134,615 "removal queue overflow"
        of ``szp_cuckoo_core`` and "parked removal queue overflow" of
        ``szp_lookup_coid``
+   * - Scoreboard check that ``s_exe`` takes no beat while four or more gate
+       cancels after refused cancels wait
+     - in the testbench's view, each cycle in which ``s_exe`` is stalled is
+       logged as a beat; in a second run of the same copy, three waiting
+       count as four
+     - ``gate_cancel_exec_hold`` in the small build (seed 3907): with the
+       stalls logged as beats, all 520 are reported, the first at cycle
+       10,967; with three counted as four, 103 of the 264 beats are reported,
+       the first at cycle 10,954
 
 The lookup faults were planted in the unit testbench, not in a whole-tree
-build of the top-level testbench.
+build of the top-level testbench. The ``s_exe`` faults were planted in the
+testbench of a whole-tree copy and selected by plusargs that exist only in
+that copy. Without a fault the copy reports the same four beats as the tree,
+which are described under Gate cancels in the testbench.
 
 Gate cancels in the testbench
 -----------------------------
@@ -157,26 +169,47 @@ audit FIFO write.
 
 The hold of ``s_ord`` is checked against the section Waiting bits and the hold
 of s_ord of the specification: per sweep, and for a gate cancel sent again
-from the cycle after the refusing report's L. After a gate cancel dropped at
-L, ``s_ord`` may stay held for ``SESSION_CANCEL_GAP`` + 40 cycles, an allowance
-of the testbench's own. The specification gives the slot of such a gate
-cancel once it heads its session's offer, but not the cycle in which the
-sweep reads a given block, nor the L from which that read sees a cancel
-pending. For an order whose cancel becomes pending after the boundary, the
-testbench therefore cannot tell whether the sweep passed over it or its gate
-cancel took a slot and was dropped.
+from the cycle after the refusing report's L. A gate cancel dropped at L shows
+nothing at the ports, so the testbench works out from the section Sweep reads
+which of them can exist. An order of block *b* that is ruled out after the
+boundary by a record whose L is Tk+23+*b*-2 or earlier is passed over by the
+sweep and never holds ``s_ord``. Any other such order may have had its gate
+cancel take a slot, so a stall of ``s_ord`` that nothing else explains is kept
+and judged once the session's gate cancels are known. It is legal from
+Tk+26+*b*, the cycle after the earliest entry into the match buffer, up to the
+L of that gate cancel. The L is bounded by the slot of the next gate cancel
+of the same sweep on the session when one was sent. Otherwise the testbench
+applies the offer rule: the gate cancel takes the first slot of its session
+with no order record, no possible audit hold, no gate cancel sent again
+waiting and a free credit, counted from the cycle by which its match is surely
+in the buffer behind every match ahead of it. That cycle comes from the read
+at S+*b* when no sweep match lies in a lower block and no other kill is in
+progress, and from the bound on the last block otherwise, so in the latter
+case the check uses a bound and not the exact cycle. An order that had a
+cancel pending at the boundary counts only when the venue refused that cancel
+at an L two or more cycles before the bound on the last block. In the kill
+tests of this release every ``s_ord`` stall was explained without a dropped
+gate cancel, so none was judged against such a window.
 
 A stall of ``s_exe`` is legal only in a cycle in which four or more gate
 cancels sent again wait for a slot, counted as the Refused cancel row of the
 specification counts them, from the cycle after the refusing report's L up to
 and including the cycle of the slot. A gate cancel sent again that is dropped
-at L shows no slot, so it counts as waiting from its report on.
-``gate_cancel_exec_hold`` has the venue refuse the client cancels of 12
-orders under an account kill, between fills on the same ``s_exe``, while
+at L shows no slot, so for this direction it counts as waiting from its report
+on. The scoreboard checks the other direction in every top-level test: once a
+kill has been written, no beat of ``s_exe`` may be taken in a cycle in which
+four or more of them wait. There it counts only waits that are certain, so a
+gate cancel sent again that is dropped at L waits up to the slot of the record
+that ruled it out, and one never seen waits only in the cycle after its
+report's L. ``gate_cancel_exec_hold`` has the venue refuse the client cancels
+of 12 orders under an account kill, between fills on the same ``s_exe``, while
 sweep gate cancels at a ``SESSION_CANCEL_GAP`` of 80 hold the session's
 credits. ``s_exe`` is held in 520 cycles of the small build and 524 of the
 large build (``gate_cancel_exec_hold_large``), each with four or more gate
-cancels sent again waiting.
+cancels sent again waiting. Both fail the second direction: in each of their
+four stretches with four or more waiting, ``s_exe`` takes a beat in the cycle
+after the fourth refusing report's L and is held only from the cycle after
+that. The end of each stretch is met.
 
 Records open at a reset are not checked in ``reset_mid_traffic``,
 ``reset_mid_traffic_large`` and ``kill_reset_large`` (plusarg

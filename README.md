@@ -118,8 +118,8 @@ otherwise. How each was measured is in `doc/verification.rst`.
 8. The exposure forwarding proof is bounded, because its induction step does not finish: the reservation to 16 cycles and the released and net notional to 15 in `make formal` (16 in `make formal-long`), which leaves forwarding from three to seven slots ahead, the positions ledger and the staging write that lands from Tc+40 to simulation only.
 9. `positions_churn` fails its own target of 600 freed pairs (438 freed), because its traffic opens more pairs than it closes; the model matched every output.
 10. The COID table's refusal of a stash entry that an accepted order further ahead holds has no test that reaches it, because it needs a COID sent to the stash in two slots one after another.
-11. The testbench keeps an allowance of `SESSION_CANCEL_GAP`+40 cycles in its `s_ord` hold check after a gate cancel dropped at L, because the specification does not say in which cycle the sweep reads a given block or from which L a read sees a cancel pending.
-12. The testbench checks that every `s_exe` stall is allowed by the waiting gate cancels sent again, but not that `s_exe` takes no beat while four or more of them wait, because only the first direction was written with `gate_cancel_exec_hold`.
+11. After a gate cancel dropped at L, the testbench holds a stall of `s_ord` to a bound rather than the exact cycle when a sweep match lies in a lower block or another kill is in progress, because the specification then gives the session's read of a block only by the bound on the last block.
+12. The scoreboard's check that `s_exe` takes no beat while four or more gate cancels after refused cancels wait counts one that is dropped at L only up to the slot of the record that ruled it out, because such a gate cancel shows no slot.
 13. `.ci/run` on two cores is over its 30-minute aim: 7,404 s on two pinned cores of the loaded machine on the tree before the kill sweep change, because 100 CPU minutes of builds and 125 of top-level and unit runs with coverage make up its test stage.
 14. No unit has passed `make pnr`: `szp_framer` is routed with no DRC violation at -0.3 ps hold at BC after two attempts, and `szp_decision` reached global route at -0.4 ps hold at BC after two attempts, because the 100 ps output hold budget and the reference register's clock spread leave no margin after extraction.
 15. A venue that refuses forever gets one gate cancel per refusal with no limit per order, bounded only by the pacing and the rule of eight.
@@ -128,3 +128,4 @@ otherwise. How each was measured is in `doc/verification.rst`.
 18. Only accepted gate cancels are audited, because a gate cancel dropped at L leaves no output.
 19. Kill releases are refused with SLVERR while a sweep is pending or running, so that a release never lets a new order into a sweep.
 20. The execution-lane audit record carries the epoch in force at its L, because the slot carries no epoch for reports.
+21. `gate_cancel_exec_hold` and `gate_cancel_exec_hold_large` fail the scoreboard's check that `s_exe` takes no beat while four or more gate cancels after refused cancels wait, because the design's `s_exe` hold rises one cycle after the fourth of them starts waiting, in the cycle after its refusing report's L, and so takes one beat at the start of each stretch (four in each test).
