@@ -42,6 +42,9 @@ class szp_exec_result;
 endclass
 
 class szp_gate_model;
+  // Places of a key in its two buckets and the stash
+  localparam int KEY_PLACES = 12;
+
   int num_sessions;
   int num_accounts;
   int num_instruments;
@@ -88,6 +91,11 @@ class szp_gate_model;
   // Ledger cycles at which entries were freed or allocated, for the waiting-removals rule
   longint entry_event_cycles[$];
   bit entry_event_freed[$];
+
+  // Whether the design found the table full for the next fill whose outcome is free (-1 unknown)
+  int fill_full_seen;
+  int free_fills;
+  int free_fills_full;
 
   // Independent sums for the invariants
   wide_t fill_quantity[u64_t];
@@ -143,6 +151,9 @@ class szp_gate_model;
     terminal_cycles.delete();
     entry_event_cycles.delete();
     entry_event_freed.delete();
+    fill_full_seen = -1;
+    free_fills = 0;
+    free_fills_full = 0;
     if (coid_rows == null) coid_rows = new(num_handles / 4);
     if (entry_rows == null) entry_rows = new(num_handles / 4);
     coid_rows.clear();
@@ -554,6 +565,11 @@ class szp_gate_model;
           continue;
         end
         late = late_reason(txn, target, options[k]);
+        if (is_new && late inside {REASON_NONE, REASON_CAPACITY_POSITIONS} &&
+            coid_no_room(txn.session, rec.coid)) begin
+          add_unique(reasons, REASON_CAPACITY_COID);
+          continue;
+        end
         add_unique(reasons, late);
         if (late == REASON_NONE || late == REASON_CAPACITY_POSITIONS)
           capacity_options(txn, reasons);
@@ -588,7 +604,8 @@ class szp_gate_model;
       if (next_handle(txn.slot) < 0) return REASON_CAPACITY_ORDERS;
       if (!entries.exists(
               entry_key(rec.account, rec.instrument)
-          ) && free_entries() <= position_reserve) begin
+          ) && (free_entries() <= position_reserve ||
+                pair_no_room(entry_key(rec.account, rec.instrument)))) begin
         return REASON_CAPACITY_POSITIONS;
       end
     end
@@ -845,6 +862,17 @@ class szp_gate_model;
     return coid_rows.sharing(key) + sharing_gone(key, 1, ledger, num_handles / 4) >= 8;
   endfunction
 
+  // Twelve live COIDs that share both rows of a key fill its two buckets and the stash, so a new
+  // order on that key must be refused
+  function bit coid_no_room(int session, u64_t coid);
+    return coid_rows.sharing_both(szp_model_hash::coid_key(session, coid)) >= KEY_PLACES;
+  endfunction
+
+  // Likewise twelve entries that share both rows of a pair leave no room for it
+  function bit pair_no_room(u64_t pair);
+    return entry_rows.sharing_both({32'd0, pair}) >= KEY_PLACES;
+  endfunction
+
   // Entries in use that share a row with a pair, for the rule that an order or a fill needing a
   // new entry may find no room when eight do
   function int entries_sharing(u64_t pair, longint ledger);
@@ -852,12 +880,58 @@ class szp_gate_model;
     return entry_rows.sharing(key) + sharing_gone(key, 0, ledger, num_handles / 4);
   endfunction
 
+  // Entries in use at a ledger cycle, counting those freed up to two cycles before
+  function int entries_in_use(longint ledger);
+    int count = entries.num();
+    foreach (gone_keys[k]) begin
+      if (gone_coid[k] || gone_cycles[k] + 2 < ledger) continue;
+      if (!entries.exists(u64_t'(gone_keys[k]))) count++;
+    end
+    return count;
+  endfunction
+
+  // Whether a fill that needs a new entry for a pair may find the table full: every entry in use,
+  // eight others in use sharing a row, or removals that may wait
+  function bit fill_may_find_full(u64_t pair, longint ledger);
+    return entries_in_use(ledger) >= num_handles || entries_sharing(pair, ledger) >= 8 ||
+        removals_may_wait(ledger);
+  endfunction
+
+  // Whether a report is a fill whose new entry the design may take or find full. The scoreboard
+  // learns which from the audit stream and sets fill_full_seen before the report is applied.
+  function bit fill_full_free(szp_txn txn);
+    exec_rec_t report = txn.exec();
+    szp_model_order order;
+    u64_t pair;
+    if (txn.frame_reason != REASON_NONE) return 0;
+    if (!(report.msg_type inside {EXEC_PARTIAL_FILL, EXEC_FILL})) return 0;
+    order = match_report(report, txn.session);
+    if (order != null) pair = entry_key(order.account, order.instrument);
+    else if (report.account < num_accounts) pair = entry_key(report.account, report.instrument);
+    else return 0;
+    if (entries.exists(pair) || free_entries() <= 0 || pair_no_room(pair)) return 0;
+    return fill_may_find_full(pair, txn.slot + LEDGER_STAGE);
+  endfunction
+
+  // Entry of a fill, or null when it finds the table full
+  function szp_model_entry fill_entry(u64_t key);
+    if (!entries.exists(key) && pair_no_room(key)) return null;
+    if (!entries.exists(key) && fill_full_seen >= 0) begin
+      free_fills++;
+      if (fill_full_seen == 1) begin
+        free_fills_full++;
+        return null;
+      end
+    end
+    return entry_of(key);
+  endfunction
+
   // A fill reaches the position and the net notional
   function bit book_fill(int account, u64_t instrument, bit sell, longint quantity,
                          logic [PRICE_W-1:0] price);
     szp_model_account row = account_row(account);
     u64_t key = entry_key(account, instrument);
-    szp_model_entry entry = entry_of(key);
+    szp_model_entry entry = fill_entry(key);
     wide_t notional = magnitude_of(price) * wide_t'(quantity);
     wide_t signed_quantity = sell ? -wide_t'(quantity) : wide_t'(quantity);
     wide_t signed_notional = sell ? -notional : notional;
@@ -887,19 +961,12 @@ class szp_gate_model;
     last_ledger = txn.slot + LEDGER_STAGE;
     if (txn.frame_reason != REASON_NONE) begin
       result.anomaly[ANOMALY_MALFORMED] = 1;
+      fill_full_seen = -1;
       count_anomaly(result.anomaly);
       return result;
     end
 
-    // Match handle, generation, COID, account and session
-    if (orders.exists(report.handle)) begin
-      order = orders[report.handle];
-      if (order.generation != report.generation || order.coid != report.coid ||
-          order.account != report.account || order.instrument != report.instrument ||
-          order.session != txn.session) begin
-        order = null;
-      end
-    end
+    order = match_report(report, txn.session);
     result.matched = order != null;
     result.handle  = report.handle;
 
@@ -984,8 +1051,22 @@ class szp_gate_model;
       end
     end
     close_entries();
+    fill_full_seen = -1;
     count_anomaly(result.anomaly);
     return result;
+  endfunction
+
+  // Order a report names by handle, generation, COID, account and session
+  function szp_model_order match_report(exec_rec_t report, int session);
+    szp_model_order order;
+    if (!orders.exists(report.handle)) return null;
+    order = orders[report.handle];
+    if (order.generation != report.generation || order.coid != report.coid ||
+        order.account != report.account || order.instrument != report.instrument ||
+        order.session != session) begin
+      return null;
+    end
+    return order;
   endfunction
 
   function void terminate(szp_model_order order, wide_t notional_before, wide_t quantity_before,

@@ -105,4 +105,17 @@ class szp_model_rows;
     end
     return count;
   endfunction
+
+  // Other keys in both rows, which have no place but those rows and the stash
+  function int sharing_both(logic [95:0] key);
+    int row0 = szp_model_hash::row(key, 0, rows);
+    int row1 = szp_model_hash::row(key, 1, rows);
+    int count = 0;
+    if (!by_row[0].exists(row0)) return 0;
+    foreach (by_row[0][row0][k]) begin
+      logic [95:0] other = by_row[0][row0][k];
+      if (other != key && szp_model_hash::row(other, 1, rows) == row1) count++;
+    end
+    return count;
+  endfunction
 endclass

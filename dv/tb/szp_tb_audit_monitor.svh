@@ -250,6 +250,17 @@ class szp_tb_audit_monitor;
       gate_unplaced[rec.session].push_back(rec);
   endfunction
 
+  // Flagged report record of a slot among those taken and not yet compared
+  function bit flagged_record(longint slot, output audit_rec_t rec);
+    foreach (seen[k]) begin
+      if (seen[k].kind == AUDIT_EXEC_FLAGGED && seen[k].slot == slot[31:0]) begin
+        rec = seen[k];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Every gate cancel of a slot before this one has its record taken
   function bit passed(longint slot);
     return horizon >= slot;

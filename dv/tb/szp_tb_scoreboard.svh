@@ -256,6 +256,7 @@ class szp_tb_scoreboard;
       if (head.slot + hold > cycle) break;
       if (head.kind == KIND_ORDER && !head.decided) break;
       if (!gate_cancels_known(head.slot)) break;
+      if (head.kind == KIND_EXEC && !fill_outcome_known(head)) break;
       if (model.kill.armed()) model.kill.settle(cycle, serial);
       void'(serial.pop_front());
       applied_key = serial_key(head);
@@ -287,6 +288,25 @@ class szp_tb_scoreboard;
       if (unplaced[session].size() != 0) return 0;
     end
     return !model.kill.cancels_possible();
+  endfunction
+
+  // A fill that may find the positions table full or take a new entry waits until the audit
+  // stream shows whether its report was flagged, and the model then follows the design. A
+  // flagged record is assumed to reach m_aud within the margin above when the sink is ready.
+  function bit fill_outcome_known(szp_txn txn);
+    audit_rec_t rec;
+    model.fill_full_seen = -1;
+    if (audit == null || !model.fill_full_free(txn)) return 1;
+    if (audit.flagged_record(txn.slot, rec)) begin
+      model.fill_full_seen = int'(rec.anomaly[ANOMALY_POSITION_FULL]);
+    end else if (audit.passed(txn.slot) ||
+                 audit.last_empty >= txn.slot + LEDGER_STAGE + AUDIT_WRITE_MARGIN) begin
+      model.fill_full_seen = 0;
+    end else begin
+      return 0;
+    end
+    free_outcomes++;
+    return 1;
   endfunction
 
   function longint audit_slot(audit_rec_t rec);
