@@ -98,6 +98,10 @@ class szp_test_catalog;
         szp_test_coid_collide test = new(env);
         return test;
       end
+      "coid_stash": begin
+        szp_test_coid_stash test = new(env);
+        return test;
+      end
       "egress_backpressure": begin
         szp_test_egress_backpressure test = new(env);
         return test;

@@ -375,3 +375,174 @@ class szp_test_coid_collide extends szp_test_coid_rows;
     env.finish_checks();
   endtask
 endclass
+
+// Rounds of new orders on COIDs that share both rows, each round filling the two buckets and part
+// of the stash one order at a time and then sending a burst in consecutive slots, so that new
+// COIDs go to the stash one slot after another and the orders behind them meet stash places that
+// accepted orders ahead of them hold
+class szp_test_coid_stash extends szp_test_coid_rows;
+  localparam int BURST = 5;
+
+  // Free COIDs of every session, all in the same two rows
+  u64_t pool[MAX_SESSIONS][$];
+
+  // Live orders of the group with their session
+  szp_txn live[$];
+  int live_session[$];
+
+  int paired_stash;
+  int held_ahead;
+  int bursts_refused;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Add COIDs of one session that share both rows with the group of session 0
+  task extend_group(int session, int size, u64_t base, int row0, int row1);
+    int rows = env.num_handles / 4;
+    longint tried = 0;
+    for (u64_t coid = base; pool[session].size() < size; coid++) begin
+      logic [95:0] key = szp_model_hash::coid_key(session, coid);
+      tried++;
+      if (szp_model_hash::row(key, 0, rows) != row0) continue;
+      if (szp_model_hash::row(key, 1, rows) == row1) pool[session].push_back(coid);
+    end
+    step($sformatf("%0d COIDs of session %0d in the same rows, %0d candidates hashed", size,
+                   session, tried));
+  endtask
+
+  // Live orders of the group as the model holds them
+  function int live_in_rows();
+    int count = 0;
+    foreach (live[k]) begin
+      order_rec_t out = live[k].out_image;
+      if (env.model.live_order(live_session[k], out.coid) != null) count++;
+    end
+    return count;
+  endfunction
+
+  // End every live order of the group with a client cancel and the venue's answer
+  task clear_group();
+    szp_txn txn;
+    foreach (live[k]) begin
+      order_rec_t out = live[k].out_image;
+      int session = live_session[k];
+      if (env.model.live_order(session, out.coid) == null) continue;
+      expect_order(session, cancel_of(session, live[k]), REASON_NONE, "cancel of a held COID",
+                   txn);
+      report(session, EXEC_CANCELLED, live[k]);
+      pool[session].push_back(out.coid);
+    end
+    live.delete();
+    live_session.delete();
+    env.wait_cycles(300);
+  endtask
+
+  // Accept orders on the group one at a time until the rows hold a given number
+  task fill_rows(int target);
+    szp_txn txn;
+    int tries = 0;
+    while (live.size() < target) begin
+      u64_t coid = pool[0].pop_front();
+      if (++tries > 4 * target) begin
+        szp_tb_log::error($sformatf("%0d orders of the group refused on the way to %0d live",
+                                    tries - live.size(), target));
+        return;
+      end
+      env.order(0, env.clients[0].make(TYPE_NEW, coid, live.size() % 8,
+                                       env.instrument_id(live.size() % 8), 0, 1, 100), txn);
+      if (txn == null) return;
+      if (txn.on_reject_port) begin
+        pool[0].push_back(coid);
+        continue;
+      end
+      live.push_back(txn);
+      live_session.push_back(0);
+    end
+  endtask
+
+  // Orders of a burst in consecutive slots, some of them on an unknown instrument
+  task burst(int round, int unknown_percent);
+    int sessions = env.num_sessions;
+    int stride = ((6 + sessions - 1) / sessions) * sessions;
+    longint first = ((env.cycle + 40) / sessions + 1) * sessions;
+    order_rec_t recs[BURST];
+    int session_of[BURST];
+    szp_txn txns[BURST];
+    bit refused[BURST];
+    int held = live_in_rows();
+    int last_place = -1;
+    for (int k = 0; k < BURST; k++) begin
+      int session = k % sessions;
+      longint slot = first + k % sessions + (k / sessions) * stride;
+      bit unknown = $urandom_range(99) < unknown_percent;
+      u64_t instrument = unknown ? env.instrument_id(100) : env.instrument_id(k % 8);
+      u64_t coid = pool[session].pop_front();
+      session_of[k] = session;
+      recs[k] = env.clients[session].make(TYPE_NEW, coid, k % 8, instrument, k % 2, 1, 100);
+      env.decided[session].delete(recs[k].seq_num);
+      env.clients[session].send(recs[k], 0, slot - 1);
+    end
+    for (int k = 0; k < BURST; k++) begin
+      env.wait_decision(session_of[k], recs[k].seq_num, txns[k]);
+      if (txns[k] == null) return;
+    end
+
+    // Follow the burst in slot order
+    for (int k = 0; k < BURST; k++) begin
+      order_rec_t out = txns[k].out_image;
+      bit accepted = !txns[k].on_reject_port;
+      refused[k] = txns[k].on_reject_port && out.reason == REASON_CAPACITY_COID;
+      if (k > 0 && txns[k].slot - txns[k-1].slot > stride) begin
+        szp_tb_log::error($sformatf("burst orders %0d and %0d in slots %0d and %0d", k - 1, k,
+                                    txns[k-1].slot, txns[k].slot));
+      end
+      if (accepted) begin
+        if (k > 0 && !txns[k-1].on_reject_port && held >= 9) paired_stash++;
+        held++;
+        if (held == szp_gate_model::KEY_PLACES) last_place = k;
+        live.push_back(txns[k]);
+        live_session.push_back(session_of[k]);
+      end else begin
+        if (refused[k]) bursts_refused++;
+        if (refused[k] && k >= 2 && refused[k-1] && last_place >= 0 && last_place < k - 1)
+          held_ahead++;
+        pool[session_of[k]].push_back(recs[k].coid);
+      end
+    end
+    step($sformatf("round %0d: burst from slot %0d, %0d of the group live", round, txns[0].slot,
+                   held));
+  endtask
+
+  task run();
+    int rounds = 24;
+    int rows = env.num_handles / 4;
+    int row0;
+    int row1;
+    u64_t group[$];
+    void'($value$plusargs("rounds=%d", rounds));
+    venue_off();
+    bring_up(8, 8);
+    find_group(16, u64_t'(11) << 40, group);
+    pool[0] = group;
+    row0 = szp_model_hash::row(szp_model_hash::coid_key(0, group[0]), 0, rows);
+    row1 = szp_model_hash::row(szp_model_hash::coid_key(0, group[0]), 1, rows);
+    for (int session = 1; session < env.num_sessions; session++)
+      extend_group(session, (BURST + env.num_sessions - 1) / env.num_sessions,
+                   u64_t'(11) << 40, row0, row1);
+
+    for (int round = 0; round < rounds; round++) begin
+      int base = 8 + round % 4;
+      fill_rows(base);
+      burst(round, round < 8 ? 0 : 25);
+      clear_group();
+    end
+    step($sformatf({"%0d pairs of COIDs sent to the stash in consecutive slots, %0d refusals ",
+                    "of a place an order further ahead holds, %0d burst orders refused with ",
+                    "CAPACITY_COID"}, paired_stash, held_ahead, bursts_refused));
+    expect_reached(paired_stash > 0, "two new COIDs placed in the stash in consecutive slots");
+    expect_reached(held_ahead > 0, "a stash place held by an accepted order further ahead");
+    env.finish_checks();
+  endtask
+endclass
