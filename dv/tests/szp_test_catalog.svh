@@ -102,6 +102,10 @@ class szp_test_catalog;
         szp_test_coid_stash test = new(env);
         return test;
       end
+      "positions_fill_stash": begin
+        szp_test_positions_fill_stash test = new(env);
+        return test;
+      end
       "egress_backpressure": begin
         szp_test_egress_backpressure test = new(env);
         return test;

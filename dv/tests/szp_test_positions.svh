@@ -145,3 +145,94 @@ class szp_test_positions_churn extends szp_test;
     env.finish_checks();
   endtask
 endclass
+
+// Unattributed fills on pairs that share both rows of the positions table, until a fill finds the
+// two buckets and the stash taken, then again after one of the pairs is closed
+class szp_test_positions_fill_stash extends szp_test;
+  localparam int GROUP = 14;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Instrument IDs whose pairs with account 0 share both rows
+  task find_pairs(ref u64_t group[$]);
+    int rows = env.num_handles / 4;
+    u64_t base = 64'h2000_0000;
+    int target = szp_model_hash::row(szp_model_hash::pair_key(0, base), 0, rows);
+    u64_t by_row[int][$];
+    longint tried = 0;
+    group.delete();
+    for (u64_t id = base; group.size() == 0; id++) begin
+      logic [95:0] key = szp_model_hash::pair_key(0, id);
+      int row;
+      tried++;
+      if (szp_model_hash::row(key, 0, rows) != target) continue;
+      row = szp_model_hash::row(key, 1, rows);
+      by_row[row].push_back(id);
+      if (by_row[row].size() == GROUP) group = by_row[row];
+    end
+    step($sformatf("%0d pairs share way 0 row %0d and one way 1 row, %0d candidates hashed", GROUP,
+                   target, tried));
+  endtask
+
+  // Send a fill that matches no order and wait until it is applied
+  task stray_fill(u64_t instrument, int side, int index);
+    send_exec(0, szp_tb_records::report(EXEC_FILL, 0, env.venues[0].next_seq++,
+                                        (u64_t'(7) << 56) + u64_t'(index), 0, instrument, side, 0,
+                                        0, 1, 100));
+  endtask
+
+  function bit held(u64_t instrument);
+    return env.model.entries.exists(szp_gate_model::entry_key(0, instrument));
+  endfunction
+
+  task run();
+    u64_t group[$];
+    int full_before;
+    int free_before;
+    int taken = 0;
+    szp_txn txn;
+    venue_off();
+    bring_up(8, 8);
+    find_pairs(group);
+
+    step("fills on twelve pairs of the group, one at a time");
+    free_before = env.model.free_fills;
+    for (int k = 0; k < szp_gate_model::KEY_PLACES; k++) begin
+      stray_fill(group[k], 0, k);
+      if (held(group[k])) taken++;
+    end
+    step($sformatf("%0d pairs took an entry, %0d of them where the table could have been full",
+                   taken, env.model.free_fills - free_before));
+    expect_reached(taken == szp_gate_model::KEY_PLACES, "the two buckets and the stash taken");
+    expect_reached(env.model.free_fills > free_before, "a fill free to find the table full");
+
+    step("a fill on the thirteenth pair finds the table full");
+    full_before = env.model.anomaly_kinds[ANOMALY_POSITION_FULL];
+    stray_fill(group[12], 0, 12);
+    expect_reached(env.model.anomaly_kinds[ANOMALY_POSITION_FULL] == full_before + 1,
+                   "the thirteenth pair refused");
+
+    step("a sell fill closes the first pair, and the thirteenth takes its place");
+    stray_fill(group[0], 1, 13);
+    expect_reached(!held(group[0]), "the first pair freed");
+    env.wait_cycles(40);
+    stray_fill(group[12], 0, 14);
+    expect_reached(held(group[12]), "the thirteenth pair held");
+
+    step("the fourteenth pair finds the table full again");
+    full_before = env.model.anomaly_kinds[ANOMALY_POSITION_FULL];
+    stray_fill(group[13], 0, 15);
+    expect_reached(env.model.anomaly_kinds[ANOMALY_POSITION_FULL] == full_before + 1,
+                   "the fourteenth pair refused");
+
+    step("an order on the fourteenth pair is refused as well");
+    env.stage_instrument(8, env.open_instrument());
+    env.commit_and_settle();
+    env.insert_instrument(group[13], 8);
+    new_order(0, 0, group[13], 0, 1, 100, REASON_CAPACITY_POSITIONS, "order on the fourteenth pair",
+              txn);
+    env.finish_checks();
+  endtask
+endclass
