@@ -194,12 +194,12 @@ case yet.
      - The positions table queues up to four waiting removals with no budget, so pairs closed at full rate with keys chosen against the hash could overflow it and lose a removal. Found by reading the RTL.
      - major
      - The queue holds eight and a budget counts the parked removals and the cycles with a slot RAM write in the next three. New entries go to the stash while the budget is full, and the capacity rule gives the refusal this can bring, with its bound.
-     - ``lookup_park_small`` and ``lookup_park_large`` (every insert and free on one slot RAM at the four-session rate, queue up to eight, every freed pair looked up again), the overflow assertion of ``szp_lookup_ai_chk`` shown firing on copies without the budget, ``positions_churn`` (a known issue: its traffic frees too few pairs)
+     - ``lookup_park_small`` and ``lookup_park_large`` (every insert and free on one slot RAM at the four-session rate, queue up to eight, every freed pair looked up again), the overflow assertion of ``szp_lookup_ai_chk`` shown firing on copies without the budget, ``positions_churn``
    * - C-11
      - With positions entries sent to the stash, an order with no room could take the stash entry of the order one ahead while an accepted order further ahead already held it, so two keys shared one stash entry.
      - critical
      - The take-over is refused while a later stage or the stash holds the entry, in the positions and the COID tables.
-     - ``lookup_park_small`` (the core checker caught the shared entry), no test reaches the COID case
+     - ``lookup_park_small`` (the core checker caught the shared entry), ``coid_stash`` for the COID table, on the small build
    * - C-12
      - The large top-level testbench took 20 CPU minutes and over 7 GB to compile, nearly all in one generated function of the kill sweep's match of 512 handles for four sessions.
      - major

@@ -201,25 +201,54 @@ one COID key to reach a ``CAPACITY_COID`` reject, ``coid_collide`` churns COIDs
 that meet on one slot RAM of the COID table, and ``positions_full_fill`` takes
 the entries that orders leave free with unattributed fills and then sends
 fills that find the positions table full. ``positions_full_fill`` avoids pairs
-whose row is shared by eight other entries, because the model does not follow
-that free outcome. Under busy traffic the condition under which
-``CAPACITY_COID`` is allowed is often true, so the check of that reject is weak
-there.
+whose row is shared by eight other entries, so that only the count of entries
+decides which fills find the table full. Under busy traffic the condition under
+which ``CAPACITY_COID`` is allowed is often true, so the check of that reject is
+weak there.
+
+A fill that needs a new entry can find the positions table full while removals
+wait, while eight entries in use share a row with its pair, or while every
+entry is in use, and the specification leaves the choice to the design in
+those cases. The scoreboard holds such a report until the audit stream shows
+whether its record carries anomaly bit 6, and the model then takes the same
+branch. As for gate cancels, an empty ``m_aud`` counts as proof that no
+flagged record is to come only from 32 cycles after the report's L. Twelve
+keys that share both rows of a new COID or pair fill its two buckets and the
+stash, so there the model requires ``CAPACITY_COID``, ``CAPACITY_POSITIONS``
+or anomaly bit 6.
+
+``coid_stash`` finds 16 COIDs that share both rows of the COID table. In each
+of 24 rounds it has 8 to 11 of them accepted one at a time, sends five more
+in consecutive slots and then cancels them all. From the ninth round on, a
+quarter of the burst orders name an unknown instrument, so that an order ahead
+is rejected and its stash place is free for the next one. New COIDs are thus
+placed in the stash in consecutive slots, and the orders behind them find the
+last stash place taken by an accepted order further ahead. The small build has
+one session, so its consecutive slots are six cycles apart. The test counts 26
+pairs of COIDs accepted into the stash in consecutive slots and 26 refusals of
+an order whose order one ahead was refused and whose last stash place an order
+further ahead took, with 43 burst orders refused with ``CAPACITY_COID``. The
+test has no large form, because COIDs that share both rows of the large
+build's table take about 2^28 hashes each to find. ``positions_fill_stash`` opens twelve pairs that share both
+rows of the positions table with unattributed fills, checks that a fill on a
+thirteenth pair finds the table full, closes one pair so that the thirteenth
+takes its place, and checks that a fill and an order on a fourteenth pair are
+refused.
 
 ``positions_churn`` opens and closes pairs of 8 accounts and 16 instruments at
 the full rate of one session, with new orders, late fills, cancels, rejects and
 fills. The instruments are chosen so that every pair has a way-0 row of its
-own, which places every entry in way 0, position 0 and makes every free a
-removal from that RAM. ``lookup_park_small`` does the same in the lookup unit
-at the full rate of four sessions. It allows a ``CAPACITY_POSITIONS`` verdict
-or a full report beyond the count rule only under the waiting-removals rule of
-the specification, which is true for most of that run, so the check of those
-outcomes is weak there. Its main checks are the lookups: every pair freed
+own. Half of the new orders go to a pair that holds a position, and every new
+order takes the side that brings its pair back to flat, so fills close
+positions about as often as they open them. It frees 1,711 pairs in 6,000
+records, against its target of one free in ten records, and opens 1,609 of
+them again. ``lookup_park_small`` opens and closes pairs with way-0 rows of
+their own in the lookup unit at the full rate of four sessions. It allows a
+``CAPACITY_POSITIONS`` verdict or a full report beyond the count rule only
+under the waiting-removals rule of the specification, which is true for most
+of that run, so the check of those outcomes is weak there. Its main checks are the lookups: every pair freed
 during the run is looked up again, some of them within a few slots, and every
-freed and held pair is looked up after the run. ``positions_churn`` is listed as a known
-issue: it frees 438 pairs in 6,000 records, short of its own target of one
-free in ten records, because live orders and filled positions keep most pairs
-open. The model matched every output of that run.
+freed and held pair is looked up after the run.
 
 ``eviction_lookup`` names every instrument while it is inserted into a loaded
 table. ``eviction_chain_lookup`` looks up instruments while eviction chains
