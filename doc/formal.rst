@@ -291,14 +291,32 @@ Tc+15), well before Tc+40, and that the version written carries the tag after
 the last commit. The first part is not proven, and ``szp_epoch_proof_chk``
 checks the reads of that case in simulation.
 
-The task ``reads_induction`` is a k-induction of depth 8 with ``yices`` for
-the reads, with invariants that tie the followed entry's two RAM rows to the
-two versions, the staging write in flight to its target and chosen version,
-the epoch counters to the commits still pending, and every reader in flight to
-an epoch whose version is still stored. Its base case passes in about 3
-minutes, but its induction step was still running after 20 minutes, at an
-unrolling of five cycles, and was stopped. It is not part of ``make formal``
-and is no result.
+The task ``reads_induction`` is a k-induction of depth 2 with ``yices`` for
+the reads. Its invariants tie:
+
+* the followed entry's two RAM rows to the two versions, and a staging write
+  to that entry to the rows it fetched and the version it chose,
+* the epoch counters to the commits still pending,
+* every record waiting for its slot to the framer output or the issue stage's
+  waiting record, with its epoch and age,
+* every reader in flight, including a read one cycle from its data, to an
+  epoch whose version is still stored, and to the epoch in force once its
+  completion lies after the boundary.
+
+They also state that the tables sweep together and no record is framed before
+they finish, that a staged read never waits for the hold or stores, and that
+the staging registers stay put while the engine is busy. The task makes no
+commit once the committed epoch is two short of the 64-bit wrap, which no run
+of the gate reaches.
+
+At depth 8 the induction step was still running after 20 minutes at an
+unrolling of five cycles. At depth 2 every run ended in a counterexample from
+a state that cannot be reached, each closed by one of the invariants above,
+while the time to find one grew to about 9 minutes of processor time. The last
+run, with every invariant listed, was stopped after 30 minutes (14 minutes of
+processor time, at a load average of about 25) without an answer. The task is
+not part of ``make formal`` and is no result, so the reads remain bounded to
+20 cycles.
 
 Egress queue
 ~~~~~~~~~~~~

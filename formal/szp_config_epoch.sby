@@ -9,7 +9,7 @@ stamp: depth 8
 reads: mode bmc
 reads: depth 20
 reads_induction: mode prove
-reads_induction: depth 8
+reads_induction: depth 2
 
 [engines]
 stamp: smtbmc yices

@@ -445,6 +445,9 @@ module szp_config_epoch_formal
   localparam logic [3:0] STAGE_FETCH = 4'd5;
   localparam logic [3:0] STAGE_STORE = 4'd8;
   localparam logic [3:0] STAGE_CHECK = 4'd1;
+  localparam logic [3:0] STAGE_IDLE = 4'd0;
+  localparam logic [3:0] STAGE_LATCH = 4'd6;
+  localparam logic [3:0] STAGE_DECIDE = 4'd7;
 
   logic [SINCE_W-1:0] hold_left;
   logic stage_tagged;
@@ -479,9 +482,9 @@ module szp_config_epoch_formal
 `ifdef READ_INVARIANTS
   // Invariants for an induction of the reads
   if (CHECK_READS) begin : g_read_invariants
-    // Leave out the wrap of the 64-bit epoch, which no run of the gate reaches
+    // Stop committing two epochs short of the 64-bit wrap, which no run of the gate reaches
     always_comb begin
-      if (committed_count == '1) assume (!(awvalid && awaddr == REG_COMMIT));
+      if (committed_count >= '1 - 1'b1) assume (!(awvalid && awaddr == REG_COMMIT));
     end
 
     logic newest_version;
@@ -544,6 +547,8 @@ module szp_config_epoch_formal
       if (started && !rst) begin
         // Epochs move in order and commits wait their boundary
         assert (committed_count == epoch_in_force + pending_commits);
+        assert (committed_count >= epoch_in_force && committed_count != '1);
+        if (!commit_seen) assert (committed_count == '0);
         for (int i = 0; i < int'(COMMIT_DELAY) - 1; i++) begin
           if (commit_delay[i]) assert (commit_seen && 32'(since_commit) <= i + 1);
         end
@@ -568,6 +573,36 @@ module szp_config_epoch_formal
           assert (row_tag[!newest_version] == older_tag && row_data[!newest_version] == older_data);
         end
 
+        // A staged read never waits for the hold or stores
+        assert (u_config.u_stage.state <= STAGE_STORE);
+        if (!u_config.u_stage.writing) begin
+          assert (u_config.u_stage.state == STAGE_IDLE || u_config.u_stage.state == STAGE_CHECK
+                  || (u_config.u_stage.state >= STAGE_FETCH && u_config.u_stage.state < STAGE_STORE));
+        end
+
+        // Keep the registers while busy, and pass only a valid target on to the table
+        assert (u_config.u_stage.busy == (u_config.u_stage.state != STAGE_IDLE));
+        if (u_config.u_stage.state != STAGE_IDLE && u_config.u_stage.state != STAGE_CHECK) begin
+          assert (u_config.u_stage.index_in_range);
+          assert (u_config.stage_table <= 32'(TABLE_GLOBAL));
+        end
+        if (u_config.u_stage.state >= STAGE_LATCH && u_config.u_stage.state <= STAGE_STORE) begin
+          assert (!u_config.table_busy[u_config.stage_table[TABLE_SEL_W-1:0]]);
+        end
+
+        // A write to the followed entry fetches both of its rows
+        if (u_config.u_stage.writing && stage_table == tracked_table
+            && stage_index == tracked_index) begin
+          if (u_config.u_stage.state == STAGE_LATCH) begin
+            for (int v = 0; v < 2; v++) begin
+              assert (u_config.u_stage.stored_tag[tracked_table][v] == row_tag[v]);
+            end
+          end
+          if (u_config.u_stage.state == STAGE_DECIDE) begin
+            for (int v = 0; v < 2; v++) assert (u_config.u_stage.fetched_tag[v] == row_tag[v]);
+          end
+        end
+
         // A staging write in flight keeps its target and the version it chose
         if (stage_writing) begin
           assert (stage_table == u_config.stage_table[TABLE_SEL_W-1:0]);
@@ -580,11 +615,47 @@ module szp_config_epoch_formal
                   == ((newest_tag == committed_count + 1'b1) ? newest_version : !newest_version));
         end
 
+        // A read of the followed entry one cycle on already selects the expected version
+        if (expect_q[TABLE_ACCOUNT][0].valid) begin
+          assert (u_config.u_account.read_data == expect_q[TABLE_ACCOUNT][0].data);
+        end
+        if (expect_q[TABLE_INSTRUMENT][0].valid) begin
+          assert (u_config.u_instrument.read_data == expect_q[TABLE_INSTRUMENT][0].data);
+        end
+        if (expect_q[TABLE_SESSION][0].valid) begin
+          assert (u_config.u_session.read_data == expect_q[TABLE_SESSION][0].data);
+        end
+        if (expect_q[TABLE_GLOBAL][0].valid) begin
+          assert (u_config.u_global.read_data == expect_q[TABLE_GLOBAL][0].data);
+        end
+
+        // The tables sweep together, and no record is framed until they finish
+        assert (u_config.table_busy == '0 || u_config.table_busy == '1);
+        assert (u_config.u_account.sweep_index == u_config.u_instrument.sweep_index);
+        assert (u_config.u_account.sweep_index == u_config.u_session.sweep_index);
+        assert (u_config.u_account.sweep_index == u_config.u_global.sweep_index);
+        if (u_config.init_busy) begin
+          assert (waiting == '0 && instrument_pending == '0);
+          for (int t = 0; t < 4; t++) assert (!expect_q[t][0].valid && !expect_q[t][1].valid);
+        end
+
+        // Records waiting for their slot sit at the framer output or in the issue stage
+        for (int s = 0; s < int'(NUM_SESSIONS); s++) begin
+          assert (waiting[s] == (u_issue.ord_in_valid[s] || u_issue.ord_wait_valid[s]));
+          assert (!(u_issue.ord_in_valid[s] && u_issue.ord_wait_valid[s]));
+          if (u_issue.ord_in_valid[s]) begin
+            assert (waiting_age[s] == '0 && waiting_epoch[s] == u_issue.ord_in_epoch[s]);
+          end
+          if (u_issue.ord_wait_valid[s]) begin
+            assert (waiting_age[s] != '0 && waiting_epoch[s] == u_issue.ord_wait_epoch[s]);
+          end
+        end
+
         // Every reader in flight carries an epoch whose version is still stored
         for (int s = 0; s < int'(NUM_SESSIONS); s++) begin
           if (waiting[s]) begin
             assert (waiting_epoch[s] >= older_tag && waiting_epoch[s] <= epoch_in_force);
-            if (!commit_seen || 32'(since_commit) >= COMMIT_DELAY + 3) begin
+            if (!commit_seen || 32'(since_commit) >= COMMIT_DELAY + 1 + 32'(waiting_age[s])) begin
               assert (waiting_epoch[s] == epoch_in_force);
             end
           end
@@ -592,7 +663,7 @@ module szp_config_epoch_formal
         for (int i = 0; i < int'(INSTRUMENT_READ_DELAY); i++) begin
           if (instrument_pending[i]) begin
             assert (instrument_epoch[i] >= older_tag && instrument_epoch[i] <= epoch_in_force);
-            if (!commit_seen || 32'(since_commit) >= COMMIT_DELAY + 6) begin
+            if (!commit_seen || 32'(since_commit) >= COMMIT_DELAY + 3 + i) begin
               assert (instrument_epoch[i] == epoch_in_force);
             end
           end
