@@ -237,11 +237,13 @@ notional passes to the serial ledger:
 
 Its base case passes, but the induction step ran for 16 minutes with
 ``bitwuzla`` without finishing, and a single-step induction on the same model
-did not finish within 10 minutes either. The same invariants were also tried
-as lemmas in the bounded run of the reservation task, where each cycle is checked
-with the invariants of the cycles before it. That was no faster (22 s in
-cycle 13 and over a minute in cycle 14), and it was dropped. The induction is
-therefore no result.
+did not finish within 10 minutes either. With ``yices`` instead, the base case
+passes in 8 s, but the induction step had not answered its first query when it
+was stopped after 14 minutes on a loaded machine. The same invariants were
+also tried as lemmas in the bounded run of the reservation task, where each
+cycle is checked with the invariants of the cycles before it. That was no
+faster (22 s in cycle 13 and over a minute in cycle 14), and it was dropped.
+The induction is therefore no result.
 
 Epochs
 ~~~~~~
