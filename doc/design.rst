@@ -1229,11 +1229,9 @@ returns the old data, and a read in any later cycle returns the new data.
 
 The read address goes to the tiles in the cycle it is presented, because
 registering it would add a cycle of read latency. Its fanout is therefore the
-reader's, and placement must buffer it. For each unit, ``make synth`` prints
-the worst slack of every kind of macro pin after OpenROAD's buffering before
-placement, read address and read enable included. That figure holds no wire
-delay, so the buffer tree's wires across the tiles must fit in its margin. The read bank is registered as a
-one-hot select, with one copy for each column of tiles. The read data is an
+reader's, and placement must buffer it within the margin given under Read
+address timing below. The read bank is registered as a one-hot select, with
+one copy for each column of tiles. The read data is an
 AND-OR of the tile outputs with that select, with the OR built as a balanced
 tree over the banks, followed by the choice of the forwarded row.
 
@@ -1547,3 +1545,196 @@ port. The order table of the large build is the largest reader. Each of its
 two read addresses goes to one array of both halves, 4,096 tiles of the order
 half and 1,536 of the execution half, so every address bit reaches 5,632 macro
 pins.
+
+Read address timing
+~~~~~~~~~~~~~~~~~~~
+
+The read address is not copied into registers as the write address is,
+because the largest readers form it in the cycle of the read. The order table
+picks its order lane's index at stage 3 from the COID handle that the lookup
+returns, the lookup hashes each lane's key into its rows, and a limit table
+chooses between the pipeline's index and the staging engine's. These readers
+have no register from which copies could be taken. Instead, the read address and read enable pins of every tile must have a
+slack, after OpenROAD's ``repair_design`` and before placement, of at least
+the wire delay of a buffer tree that spans the tiles behind that address. For
+each unit, ``make synth`` prints the worst slack of every kind of macro pin
+after buffering (``raddr_in`` and ``ren_in`` of the fakeregfile tiles,
+``addr_in`` and ``ce_in`` of the fakeram tiles). That figure holds no wire
+delay.
+
+The required slack is estimated as follows. A wire with the flow's signal RC
+(32.3 ohm and 0.173 fF per um), repeated by a ``BUFx12f`` every 100 um, takes
+0.78 ps per um for a falling edge and 0.75 ps per um for a rising one at the
+slow corner. These figures are OpenSTA's for a chain of such stages with each
+wire as a distributed RC. Other spacings from 60 to 200 um, and ``BUFx8``,
+``BUFx16f`` or ``BUFx24`` repeaters, are slower. The tiles behind one read
+address are assumed to be placed as a square block with the reader at the
+middle of one side, so the farthest tile is 1.5 sides away, and the required
+slack is 1.5 sides at 0.78 ps per um. With the 2 um halo, a
+``fakeregfile_128x64`` tile takes 465 um\ :sup:`2`, a ``fakeregfile_32x46``
+tile 210 um\ :sup:`2` and a ``fakeram7_2048x39`` tile 4,151 um\ :sup:`2`.
+
+A block counts every tile that one address reaches. One lane's address of the
+order table goes to one array of each half, the exposure ledger's position
+address to one array of each position table, and a limit table's address to
+both versions. The two arrays of a ``szp_ram_2r1w`` are counted apart,
+because each read port drives only its own array. If placement interleaves
+them, the side grows by a factor of 1.4 and so does the margin, and a block
+that is not square needs more as well. The repeaters of the chain are counted
+on top of the buffers that ``repair_design`` has already placed, which leaves
+a few buffer delays to spare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Largest read address
+     - Large tiles
+     - Large slack required
+     - Small tiles
+     - Small slack required
+   * - ``szp_order_table``
+     - Either lane, both halves
+     - 5,632
+     - 1,890 ps
+     - 704
+     - 670 ps
+   * - ``szp_exposure``
+     - Either lane, both position tables
+     - 4,096
+     - 1,610 ps
+     - 512
+     - 570 ps
+   * - ``szp_config``
+     - Instrument limit table, both versions
+     - 480 fakeram
+     - 1,650 ps
+     - 60 fakeram
+     - 580 ps
+   * - ``szp_lookup``
+     - COID or positions table, one way of one lane (four slot RAMs)
+     - 1,024
+     - 810 ps
+     - 128
+     - 290 ps
+   * - ``szp_static``
+     - Reference table
+     - 768
+     - 700 ps
+     - 96
+     - 250 ps
+   * - ``szp_audit``
+     - Order counters
+     - 224
+     - 380 ps
+     - 14
+     - 90 ps
+   * - ``szp_kill``
+     - Ownership summary, one lane or the sweep, 16 banks
+     - 192
+     - 350 ps
+     - 224 of ``fakeregfile_32x46``
+     - 250 ps
+   * - ``szp_rate``
+     - Account buckets
+     - 96
+     - 250 ps
+     - 6
+     - 60 ps
+   * - ``szp_decision``
+     - Carry memory
+     - 9 of ``fakeregfile_32x46``
+     - 50 ps
+     - 9 of ``fakeregfile_32x46``
+     - 50 ps
+
+A unit meets the rule when its worst read address and read enable slack is at
+least the required slack of its largest read address. The runs below are
+unit runs of ``make synth`` or ``make synth-unit-<build>`` at the slow
+corner. A run on an earlier tree is marked so, because the slack of these
+pins depends on the logic that forms the address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and build
+     - Read address
+     - Read enable
+     - Required
+     - Result
+   * - ``szp_order_table``, large
+     - not timed
+     - not timed
+     - 1,890 ps
+     - open
+   * - ``szp_order_table``, small, four runs of earlier trees
+     - 1,394 to 1,409 ps
+     - 1,247 to 1,290 ps
+     - 670 ps
+     - met
+   * - ``szp_exposure``, large
+     - 1,696.0 ps
+     - 1,210.2 ps
+     - 1,610 ps
+     - missed by 400 ps on the read enable
+   * - ``szp_exposure``, small, earlier tree
+     - 1,734.2 ps
+     - 1,017.5 ps
+     - 570 ps
+     - met
+   * - ``szp_config``, large
+     - 1,440.0 ps
+     - 1,150.4 ps
+     - 1,650 ps
+     - missed by 210 ps on the address and 500 ps on the enable
+   * - ``szp_config``, small, earlier tree
+     - 1,541.6 ps
+     - 1,246.6 ps
+     - 580 ps
+     - met
+   * - ``szp_lookup``, large
+     - not timed
+     - not timed
+     - 810 ps
+     - open
+   * - ``szp_lookup``, small, this tree before its last drain change
+     - 180.5 ps
+     - 171.4 ps
+     - 290 ps
+     - missed by 110 ps on the address and 120 ps on the enable
+   * - ``szp_kill``, large
+     - not timed
+     - not timed
+     - 350 ps
+     - open
+   * - ``szp_kill``, small
+     - 976.4 ps
+     - 1,141.2 ps
+     - 250 ps
+     - met
+   * - ``szp_static``, large, earlier tree
+     - 1,685.2 ps
+     - 1,483.6 ps
+     - 700 ps
+     - met
+   * - ``szp_audit``, large
+     - 1,489.0 ps
+     - 1,161.1 ps
+     - 380 ps
+     - met
+   * - ``szp_rate``, large, earlier tree
+     - 1,259.8 ps
+     - 1,191.6 ps
+     - 250 ps
+     - met
+   * - ``szp_decision``, earlier tree
+     - 2,209.4 ps
+     - 2,344.1 ps
+     - 50 ps
+     - met
+
+The large configuration unit and the large exposure unit miss their margin,
+and so does the small lookup. The exposure ledger takes its position address
+and read enable straight from registers, so they could be copied for groups
+of tiles as the write address is. The lookup and the limit tables form theirs
+in the cycle of the read.
