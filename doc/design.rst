@@ -1703,10 +1703,10 @@ pins depends on the logic that forms the address.
      - 290 ps
      - missed by 110 ps on the address and 120 ps on the enable
    * - ``szp_kill``, large
-     - not timed
-     - not timed
+     - -38.9 ps
+     - 911.7 ps
      - 350 ps
-     - open
+     - missed by 390 ps on the address, which misses the clock too
    * - ``szp_kill``, small
      - 976.4 ps
      - 1,141.2 ps
@@ -1733,8 +1733,9 @@ pins depends on the logic that forms the address.
      - 50 ps
      - met
 
-The large configuration unit and the large exposure unit miss their margin,
-and so does the small lookup. The exposure ledger takes its position address
+The large configuration, exposure and kill units miss their margin, and so
+does the small lookup. In the large kill unit the sweep's row address starts
+at the sweep's held handles and fails the clock by itself. The exposure ledger takes its position address
 and read enable straight from registers, so they could be copied for groups
 of tiles as the write address is. The lookup and the limit tables form theirs
 in the cycle of the read.
