@@ -1735,7 +1735,7 @@ pins depends on the logic that forms the address.
 
 The large configuration, exposure and kill units miss their margin, and so
 does the small lookup. In the large kill unit the sweep's row address starts
-at the sweep's held handles and fails the clock by itself. The exposure ledger takes its position address
-and read enable straight from registers, so they could be copied for groups
-of tiles as the write address is. The lookup and the limit tables form theirs
-in the cycle of the read.
+at the bits of the row that a session holds and fails the clock by itself.
+The exposure ledger takes its position address and read enable straight from
+registers, so they could be copied for groups of tiles as the write address
+is. The lookup and the limit tables form theirs in the cycle of the read.
