@@ -1697,17 +1697,17 @@ pins depends on the logic that forms the address.
      - not timed
      - 810 ps
      - open
-   * - ``szp_lookup``, small, this tree before its last drain change
+   * - ``szp_lookup``, small, earlier tree
      - 180.5 ps
      - 171.4 ps
      - 290 ps
      - missed by 110 ps on the address and 120 ps on the enable
-   * - ``szp_kill``, large
+   * - ``szp_kill``, large, before the last ``s_exe`` hold change
      - -38.9 ps
      - 911.7 ps
      - 350 ps
      - missed by 390 ps on the address, which misses the clock too
-   * - ``szp_kill``, small
+   * - ``szp_kill``, small, earlier tree
      - 976.4 ps
      - 1,141.2 ps
      - 250 ps
