@@ -297,6 +297,14 @@ ends at a forwarded field at stage 7. It had 317.9 ps in the run before, and
 it was not changed, so the two mappings differ by about 290 ps on it. Neither
 the whole block nor the large build has been synthesized with these changes.
 
+On the current design ``szp_order_table`` has -197.3 ps after buffering with
+189 failing endpoints (``make synth-units-small``). Eighteen of them run from
+the accept at L through the follow of the order write into the negation of the
+stage-9 signed price. Of the other 171, 168 run from the execution lane's
+forwarded report through the change of stage 7 into the reservation registers
+of stage 8 (-101.2 ps), the path given above, and 3 into the partial products
+of the fill (-53.6 ps).
+
 Exposure
 --------
 
@@ -352,8 +360,10 @@ No endpoint fails in that run. The worst slack is 137 ps into the order lane's
 checks (from ``exe_ai_write_valid``, ``exec_delta`` and ``order_ctx``), 436 ps
 into the execution lane's sums, 970 ps into the views and 1,088 ps in the net
 notional, and every other endpoint, the verdict and ``ai_free_index``
-included, has at least 290 ps. The row register has not been timed in
-synthesis yet, and no placement has been run.
+included, has at least 290 ps. With the row register the unit has +105.7 ps
+after buffering and no failing endpoint, and its worst paths run from
+``order_ctx.sell`` and ``exe_ai_write_valid`` into the order lane's sums at
+S+8. No placement has been run.
 
 Lookup tables
 -------------
@@ -968,8 +978,10 @@ parked removals and ``lookup.ord_reason``. The other six are the positions
 table's, at -9.1 ps from the chain move's valid register through the drain of
 the parked removals to the staged write address of slot RAM 0. The drain was
 then changed to pick the first parked removal of an idle RAM from the queue
-order alone, without the claims of the entries ahead of it, and that change
-has not been timed.
+order alone, without the claims of the entries ahead of it. With that change
+the unit has +76.6 ps after buffering and no failing endpoint (-4,867.3 ps as
+mapped, 6,035 failing endpoints), and its worst path runs from the COID
+table's ``insert_last`` register to ``lookup.ord_reason``.
 
 Audit and counters
 ------------------

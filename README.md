@@ -109,7 +109,7 @@ otherwise. How each was measured is in `doc/verification.rst`.
 ## Known issues
 
 1. `mass_cancel_single` and `mass_cancel_single_large` miss 6,000 cycles, because 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves.
-2. The clock is not met in `szp_order_table`, -197.3 ps with 189 failing endpoints after buffering (`make synth-units-small`), because the accept at L reaches the negation of the stage-9 signed price through the follow of the order write (18 endpoints), and the execution lane's forwarded report still reaches the stage-8 reservation change (-101.2 ps) and the stage-6 products (-87.7 ps) within one stage.
+2. The clock is not met in `szp_order_table`, -197.3 ps with 189 failing endpoints after buffering (`make synth-units-small`), because the accept at L reaches the negation of the stage-9 signed price through the follow of the order write (18 endpoints), and the execution lane's forwarded report still reaches the stage-8 reservation registers through the stage-7 change (168 endpoints, -101.2 ps) and the partial products of the fill (3 endpoints, -53.6 ps).
 3. The check between units fails the 16 bits of `slot.ord_reason` from `szp_issue` into `szp_lookup` at -130.7 ps, because it charges the issue a full input budget although its slot outputs are combinational from the framers' registers. Added through all three units, the path from a framer register to the lookup's register has about +371 ps.
 4. The large build's order table, lookup and kill units and the small build's configuration unit have not been timed on this tree, because each takes one to several hours and up to 13 GB in one Yosys process (the large exposure unit took 2 hours, and a large kill run was stopped for memory).
 5. The positions table's full flag misses the check between units by 34.3 ps (`lookup.exe_position_full` into `szp_exposure`), because the lookup forms it late in S+9 behind the count of parked removals and the exposure takes it into the S+8 sums of the record behind. The other paths of the last whole-block run are met or not yet checked (positions table into the decision +310.6 ps, the execution lane's connections not checked on this tree), and top-level glue and wires are not timed, because no whole-block run was made.
