@@ -100,7 +100,7 @@ otherwise. How each was measured is in `doc/verification.rst`.
 | Lint, both builds | clean | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | `.ci/run` | under 120 minutes on two cores, aim 30 | 2,243 s on the 8-core machine (lint 42 s, elab 111 s, formal 428 s, test 1,324 s, coverage 14 s, mutants 324 s); 7,404 s on two pinned cores of the loaded machine for the tree at the start of this release, before the kill sweep change took 702 CPU seconds off the large testbench's build (known issue 13) | `bash .ci/run` |
-| Clock per unit after buffering, slow corner, small build | no negative slack at 2,560 ps, and none between units | 10 of the 16 unit instances timed on this tree: `szp_order_table` -197.3 ps with 189 failing endpoints (known issue 2), `szp_lookup` +76.6 ps (111,962 cells, 992 macros), `szp_exposure` +105.7 ps (301,707 cells, 1,188 macros), `szp_egress_cancel` +512.5 ps and the decision, issue, three framers and egress at least +889.4 ps. Between these units 3,078 port-bit connections, 17 failing (known issues 3 and 5). `szp_exec`, `szp_config`, `szp_rate`, `szp_audit`, `szp_static` and `szp_kill` were not finished on this tree (`szp_kill` +430.8 ps with this tree's RTL and `szp_exec` +30.6 ps on an earlier tree in single-unit runs) | `make synth-units-small` |
+| Clock per unit after buffering, slow corner, small build | no negative slack at 2,560 ps, and none between units | 14 of the 16 unit instances timed on this tree: `szp_order_table` -197.3 ps with 189 failing endpoints (known issue 2), `szp_lookup` +76.6 ps (111,962 cells, 992 macros), `szp_exposure` +105.7 ps (301,707 cells, 1,188 macros), `szp_exec` +111.9 ps, `szp_egress_cancel` +512.5 ps, `szp_rate` +577.9 ps, `szp_config` +668.9 ps, `szp_audit` +702.1 ps and the decision, issue, three framers and egress at least +889.4 ps. Between these units 792,556 port-bit connections, 344 failing, worst -607.9 ps (known issues 3 and 5). `szp_static` and `szp_kill` were not finished on this tree (`szp_kill` +430.8 ps with this tree's RTL in a single-unit run) | `make synth-units-small` |
 | Clock per unit after buffering, slow corner, large build | no negative slack at 2,560 ps | `szp_exposure` +163.7 ps (593,043 cells, 9,792 macros), `szp_audit` +846.0 ps (58,068 cells, 377 macros) and `szp_config` +685.9 ps (49,457 cells, 540 macros) with this tree's RTL, 10 other unit instances met on an earlier tree (`szp_exec` +94.1 ps), the rest not timed (known issue 4) | `make synth-unit-large` |
 | Layout of single units | routed, no DRC, no negative slack at WC and BC | `szp_framer`: 4,582 cells, 512.1 um^2, every net routed, 0 DRC, setup +991.2 / +1,140.4 ps and hold +96.3 / -0.3 ps at WC / BC, 79 min (known issue 14) | `make pnr` |
 | Gate-level netlist against its RTL, 4,000 random cycles with a reset | every known output bit equal | `szp_framer`, `szp_decision`, `szp_issue`, `szp_egress` and `szp_rate` pass, each also leaving reset with every control output known | `make gate-sim` |
@@ -111,8 +111,8 @@ otherwise. How each was measured is in `doc/verification.rst`.
 1. `mass_cancel_single` and `mass_cancel_single_large` miss 6,000 cycles, because 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves.
 2. The clock is not met in `szp_order_table`, -197.3 ps with 189 failing endpoints after buffering (`make synth-units-small`), because the accept at L reaches the negation of the stage-9 signed price through the follow of the order write (18 endpoints), and the execution lane's forwarded report still reaches the stage-8 reservation registers through the stage-7 change (168 endpoints, -101.2 ps) and the partial products of the fill (3 endpoints, -53.6 ps).
 3. The check between units fails the 16 bits of `slot.ord_reason` from `szp_issue` into `szp_lookup` at -130.7 ps, because it charges the issue a full input budget although its slot outputs are combinational from the framers' registers. Added through all three units, the path from a framer register to the lookup's register has about +371 ps.
-4. The large build's order table, lookup and kill units and the small build's configuration unit have not been timed on this tree, because each takes one to several hours and up to 13 GB in one Yosys process (the large exposure unit took 2 hours, and a large kill run was stopped for memory).
-5. The positions table's full flag misses the check between units by 34.3 ps (`lookup.exe_position_full` into `szp_exposure`), because the lookup forms it late in S+9 behind the count of parked removals and the exposure takes it into the S+8 sums of the record behind. The other paths of the last whole-block run are met or not yet checked (positions table into the decision +310.6 ps, the execution lane's connections not checked on this tree), and top-level glue and wires are not timed, because no whole-block run was made.
+4. The large build's order table, lookup and kill units have not been timed on this tree, because each takes one to several hours and up to 13 GB in one Yosys process (the large exposure unit took 2 hours, and a large kill run was stopped for memory).
+5. Besides those of known issue 3, the check between units fails 328 port bits: `link.order_write` into `szp_exec` (-607.9 ps) and `link.exec_fwd` and `link.exec_write` back into `szp_order_table` (-502.5 and -207.5 ps), because both lanes trade rows settled by the accepts within one cycle, `exec_delta.release_notional` and `release_qty` into `szp_exposure` (-249.8 and -155.8 ps), because the second release is subtracted at S+7 right before the port, and `lookup.exe_position_full` into `szp_exposure` (-34.3 ps), because the lookup forms it behind the count of parked removals. The execution lane into configuration (+1,615.4 ps) and into lookup (+2,174.6 ps) and the positions table into the decision (+310.6 ps) are met. Top-level glue and wires are not timed, because no whole-block run was made.
 6. A tiled RAM's read address reaches its tiles in the cycle it is presented, because the order table forms its address from the lookup's handle in the same cycle, and its margin for placement is measured only without wire delay.
 7. `CAPACITY_POSITIONS` and the fill's anomaly bit 6 are also allowed while five or more positions removals wait and the stash is full, a bound argued and not proven, and the testbench's model allows the refusal of an order but not the fill's anomaly bit in that case.
 8. The exposure forwarding proof is bounded, because its induction step does not finish: the reservation to 16 cycles and the released and net notional to 15 in `make formal` (16 in `make formal-long`), which leaves forwarding from three to seven slots ahead, the positions ledger and the staging write that lands from Tc+40 to simulation only.
