@@ -100,7 +100,7 @@ otherwise. How each was measured is in `doc/verification.rst`.
 | Lint, both builds | clean | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
 | `.ci/run` | under 120 minutes on two cores, aim 30 | 2,243 s on the 8-core machine (lint 42 s, elab 111 s, formal 428 s, test 1,324 s, coverage 14 s, mutants 324 s); 7,404 s on two pinned cores of the loaded machine for the tree at the start of this release, before the kill sweep change took 702 CPU seconds off the large testbench's build (known issue 13) | `bash .ci/run` |
-| Clock per unit after buffering, slow corner, small build | no negative slack at 2,560 ps, and none between units | 15 of the 16 unit instances timed on this tree: `szp_order_table` -197.3 ps with 189 failing endpoints (known issue 2), `szp_lookup` +76.6 ps (111,962 cells, 992 macros), `szp_exposure` +105.7 ps (301,707 cells, 1,188 macros), `szp_exec` +111.9 ps, `szp_egress_cancel` +512.5 ps, `szp_rate` +577.9 ps, `szp_config` +668.9 ps, `szp_static` +697.0 ps, `szp_audit` +702.1 ps and the decision, issue, three framers and egress at least +889.4 ps. Between these units 793,430 port-bit connections, 344 failing, worst -607.9 ps (known issues 3 and 5). `szp_kill` was not finished in this run (+430.8 ps with this tree's RTL in a single-unit run) | `make synth-units-small` |
+| Clock per unit after buffering, slow corner, small build | no negative slack at 2,560 ps, and none between units | All 16 unit instances timed on this tree: `szp_order_table` -197.3 ps with 189 failing endpoints (known issue 2), `szp_lookup` +76.6 ps (111,962 cells, 992 macros), `szp_exposure` +105.7 ps (301,707 cells, 1,188 macros), `szp_exec` +111.9 ps, `szp_kill` +373.0 ps (231,843 cells, 448 macros), `szp_egress_cancel` +512.5 ps, `szp_rate` +577.9 ps, `szp_config` +668.9 ps, `szp_static` +697.0 ps, `szp_audit` +702.1 ps and the decision, issue, three framers and egress at least +889.4 ps. Between the units 793,641 port-bit connections, 344 failing, worst -607.9 ps (known issues 3 and 5). | `make synth-units-small` |
 | Clock per unit after buffering, slow corner, large build | no negative slack at 2,560 ps | `szp_exposure` +163.7 ps (593,043 cells, 9,792 macros), `szp_audit` +846.0 ps (58,068 cells, 377 macros) and `szp_config` +685.9 ps (49,457 cells, 540 macros) with this tree's RTL, 10 other unit instances met on an earlier tree (`szp_exec` +94.1 ps), the rest not timed (known issue 4) | `make synth-unit-large` |
 | Layout of single units | routed, no DRC, no negative slack at WC and BC | `szp_framer`: 4,582 cells, 512.1 um^2, every net routed, 0 DRC, setup +991.2 / +1,140.4 ps and hold +96.3 / -0.3 ps at WC / BC, 79 min (known issue 14) | `make pnr` |
 | Gate-level netlist against its RTL, 4,000 random cycles with a reset | every known output bit equal | `szp_framer`, `szp_decision`, `szp_issue`, `szp_egress` and `szp_rate` pass, each also leaving reset with every control output known | `make gate-sim` |
