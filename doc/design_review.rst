@@ -210,3 +210,23 @@ case yet.
      - minor
      - Each stall is checked against the count in its own cycle, and a directed test stalls ``s_exe`` behind gate cancels after refused cancels.
      - ``gate_cancel_exec_hold``, ``gate_cancel_exec_hold_large``
+   * - C-14
+     - The ``s_exe`` hold counted the queue of gate cancels sent again, which takes a refusal a cycle after ``KILL_STATUS`` bit 8+s counts it, so ``s_exe`` took one beat in the cycle after the fourth refusing report's L. Found by the scoreboard's new check that ``s_exe`` takes no beat while four or more wait.
+     - major
+     - The hold adds the refusal pushed in its own cycle, so both holds follow one count, and the specification says so.
+     - ``kill_unit_refusals`` (the hold against the waiting count in every cycle), ``gate_cancel_exec_hold``, ``gate_cancel_exec_hold_large``
+   * - C-15
+     - The positions table started every new pair at way 0, position 0, so under keys chosen against the hash its budget for parked removals refused thousands of orders with ``CAPACITY_POSITIONS`` while the table was far from full.
+     - major
+     - A new pair goes to the bucket with more free positions, and a tie and the first position follow a counter that advances with each placement.
+     - ``lookup_spread_small`` and ``lookup_spread_large`` (3,824 and 3,950 refused orders before, none after), ``positions_churn``
+   * - C-16
+     - The testbench's model did not allow the fill's anomaly bit 6 under the waiting-removals rule of the positions table, and ``positions_churn`` did not free pairs at its own target rate.
+     - minor
+     - The model allows exactly the three cases of the capacity rules as a free outcome, settled by the audit record, and the churn traffic brings pairs back to flat.
+     - ``positions_churn``, ``positions_fill_stash``, ``coid_stash``
+   * - C-17
+     - The small build's units had been timed on different trees and the paths between units not since an old whole-block run, and the large kill, order table and lookup units never.
+     - major
+     - Every small unit is timed on one tree with the check between units, and the large kill unit is timed. The misses are listed with their paths.
+     - ``make synth-units-small``, ``make synth-unit-large UNIT=szp_kill``

@@ -141,8 +141,8 @@ tests pass on the tree itself.
      - in the testbench's view, each cycle in which ``s_exe`` is stalled is
        logged as a beat; in a second run of the same copy, three waiting
        count as four
-     - ``gate_cancel_exec_hold`` in the small build (seed 3907): with the
-       stalls logged as beats, all 520 are reported, the first at cycle
+     - ``gate_cancel_exec_hold`` in the small build (seed 3907), on the tree
+       before the ``s_exe`` hold fix: with the stalls logged as beats, all 520 are reported, the first at cycle
        10,967; with three counted as four, 103 of the 264 beats are reported,
        the first at cycle 10,954
 
@@ -204,12 +204,11 @@ that ruled it out, and one never seen waits only in the cycle after its
 report's L. ``gate_cancel_exec_hold`` has the venue refuse the client cancels
 of 12 orders under an account kill, between fills on the same ``s_exe``, while
 sweep gate cancels at a ``SESSION_CANCEL_GAP`` of 80 hold the session's
-credits. ``s_exe`` is held in 520 cycles of the small build and 524 of the
-large build (``gate_cancel_exec_hold_large``), each with four or more gate
-cancels sent again waiting. Both fail the second direction: in each of their
-four stretches with four or more waiting, ``s_exe`` takes a beat in the cycle
-after the fourth refusing report's L and is held only from the cycle after
-that. The end of each stretch is met.
+credits. In ``make test`` the small build has 657 cycles with four or more gate
+cancels sent again waiting and the large build (``gate_cancel_exec_hold_large``)
+672, and ``s_exe`` takes no beat in any of them. Before the hold was made to
+rise in the cycle after the fourth refusing report's L, both tests failed this
+check with one beat at the start of each of their four stretches.
 
 Records open at a reset are not checked in ``reset_mid_traffic``,
 ``reset_mid_traffic_large`` and ``kill_reset_large`` (plusarg

@@ -84,24 +84,24 @@ otherwise. How each was measured is in `doc/verification.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Decision latency over every decision of every top-level test | 20 and 20 cycles | 20 and 20 over the 122 top-level tests | `make test` |
+| Decision latency over every decision of every top-level test | 20 and 20 cycles | 20 and 20 over the 123 top-level tests | `make test` |
 | Backpressure, four sessions back to back, 20,000 orders with commits | none | 0 cycles, 20,000 orders and 19,984 reports in 30,932 cycles (`throughput_20k`) | `make test` |
-| The same over 200,000 orders | none | 0 cycles, 200,000 orders and 199,889 reports in 300,066 cycles with 221 commits, latency 20 and 20 (`throughput_200k`); the other four tests of `make test-long` pass too | `make test-long` |
+| The same over 200,000 orders | none | 0 cycles, 200,000 orders and 199,889 reports in 300,066 cycles with 221 commits, latency 20 and 20 (`throughput_200k`), with the other four tests of the list then, on the tree before this release's lookup, kill and testbench changes; the 16 full-length forms of shortened tests added to the list since were not all run | `make test-long` |
 | First record governed by a commit | completes at Tc+8 | Tc+8, also for a commit in a record's fourth beat (`commit_boundary`, `commit_fourth_beat`) | `make test` |
 | Commits while `m_aud` stalls | Tc+8, no audit record lost | 112 commits, 76 under the audit hold, each at Tc+8, every record in order (`commit_audit_stall`) | `make test` |
 | Mass cancel of 1,000 orders over four sessions | within 6,000 cycles | Tk+1,675 to the last beat (`mass_cancel_spread`) | `make test` |
 | Mass cancel of 1,000 orders on one session | within 6,000 cycles | Tk+6,061 (small), Tk+6,175 (large), known issue 1 | `make test` |
-| Kills with the venue answering, refusing and refusing again | every order of the target closed, bounds met | `random_kill_live` and `random_kill_live_large` pass (1,383 and 4,376 gate cancels, 54 and 374 of them after refused cancels), the venue's six refusals of one order's cancel in `gate_cancel_refused` are answered by six gate cancels, and `gate_cancel_exec_hold` holds `s_exe` in 520 cycles behind gate cancels after refused cancels | `make test` |
+| Kills with the venue answering, refusing and refusing again | every order of the target closed, bounds met | `random_kill_live` and `random_kill_live_large` pass (522 and 571 gate cancels, 23 and 15 of them after refused cancels; their full-length forms in `make test-long` sent 1,383 and 4,376 on an earlier tree), the venue's six refusals of one order's cancel in `gate_cancel_refused` are answered by six gate cancels, and `gate_cancel_exec_hold` has no `s_exe` beat in the 657 cycles (672 in the large build) with four or more gate cancels after refused cancels waiting | `make test` |
 | Open orders before the first `CAPACITY_COID`, four sessions at full rate | 65,536 | 65,536 (`table_capacity`) | `make test` |
-| Top-level and unit tests | every expect-pass test passes | 235 of 238 pass, the other 3 are known issues 1 and 9 | `make test` |
-| Formal proofs | every proof passes | 15 of 15 in 428 s on two cores (exposure forwarding bounded, known issue 8) | `make formal` |
-| RTL coverage per build | 90 % of lines and of branches, every cover point | 98.9 % of lines and 98.9 % of branches in the large build, 99.0 % and 98.9 % in the small, no exclusion; 58 of 58 cover points | `make coverage` |
-| Mutants | every row killed or waived | 38 of 40 killed (21 rows in control logic, 19 in data), M020 and M027 survive and are waived, each proven equivalent by `make formal`; M030 was moved to the line its text moved to | `make mutants` |
+| Top-level and unit tests | every expect-pass test passes | 241 of 243 pass, the other 2 are known issue 1 | `make test` |
+| Formal proofs | every proof passes | 15 of 15 in 418 s (exposure forwarding and epoch reads bounded, known issue 8) | `make formal` |
+| RTL coverage per build | 90 % of lines and of branches, every cover point | 99.0 % of lines and 98.9 % of branches in each build, no exclusion; 58 of 58 cover points | `make coverage` |
+| Mutants | every row killed or waived | 38 of 40 killed (21 rows in control logic, 19 in data), M020 and M027 survive and are waived, each proven equivalent by `make formal`; M030 and M031 were moved to the lines their text moved to | `make mutants` |
 | Lint, both builds | clean | clean | `make lint` |
 | Elaboration, both builds | no latch, loop, undriven or multiply driven net | clean | `make elab` |
-| `.ci/run` | under 120 minutes on two cores, aim 30 | 2,243 s on the 8-core machine (lint 42 s, elab 111 s, formal 428 s, test 1,324 s, coverage 14 s, mutants 324 s); 7,404 s on two pinned cores of the loaded machine for the tree at the start of this release, before the kill sweep change took 702 CPU seconds off the large testbench's build (known issue 13) | `bash .ci/run` |
-| Clock per unit after buffering, slow corner, small build | no negative slack at 2,560 ps, and none between units | All 16 unit instances timed on this tree: `szp_order_table` -197.3 ps with 189 failing endpoints (known issue 2), `szp_lookup` +76.6 ps (111,962 cells, 992 macros), `szp_exposure` +105.7 ps (301,707 cells, 1,188 macros), `szp_exec` +111.9 ps, `szp_kill` +373.0 ps (231,843 cells, 448 macros), `szp_egress_cancel` +512.5 ps, `szp_rate` +577.9 ps, `szp_config` +668.9 ps, `szp_static` +697.0 ps, `szp_audit` +702.1 ps and the decision, issue, three framers and egress at least +889.4 ps. Between the units 793,641 port-bit connections, 344 failing, worst -607.9 ps (known issues 3 and 5). | `make synth-units-small` |
-| Clock per unit after buffering, slow corner, large build | no negative slack at 2,560 ps | `szp_exposure` +163.7 ps (593,043 cells, 9,792 macros), `szp_audit` +846.0 ps (58,068 cells, 377 macros) and `szp_config` +685.9 ps (49,457 cells, 540 macros) with this tree's RTL, 10 other unit instances met on an earlier tree (`szp_exec` +94.1 ps), the rest not timed (known issue 4) | `make synth-unit-large` |
+| `.ci/run` | under 120 minutes on two cores, aim 30 | 2,312 s on six pinned cores with `JOBS=6` (lint 40 s, elab 99 s, formal 418 s, test 1,497 s, coverage 13 s, mutants 245 s); 5,318 s on two pinned cores with `JOBS=2` on the loaded machine (lint 57 s, elab 132 s, formal 547 s, test 3,878 s, coverage 13 s, mutants 691 s) for this tree before its last lookup, kill and testbench merges, with `order_small_reuse` then too short to pass (known issue 13) | `bash .ci/run` |
+| Clock per unit after buffering, slow corner, small build | no negative slack at 2,560 ps, and none between units | All 16 unit instances timed on this tree before its last lookup and kill changes: `szp_order_table` -197.3 ps with 189 failing endpoints (known issue 2), `szp_lookup` +76.6 ps (111,962 cells, 992 macros; +102.7 ps with this tree's lookup RTL in `make synth-unit-small UNIT=szp_lookup`), `szp_exposure` +105.7 ps (301,707 cells, 1,188 macros), `szp_exec` +111.9 ps, `szp_kill` +373.0 ps (231,843 cells, 448 macros; its new `s_exe` hold not timed), `szp_egress_cancel` +512.5 ps, `szp_rate` +577.9 ps, `szp_config` +668.9 ps, `szp_static` +697.0 ps, `szp_audit` +702.1 ps and the decision, issue, three framers and egress at least +889.4 ps. Between the units 793,641 port-bit connections, 344 failing, worst -607.9 ps (known issues 3 and 5). | `make synth-units-small` |
+| Clock per unit after buffering, slow corner, large build | no negative slack at 2,560 ps | `szp_kill` -63.8 ps with 749 failing endpoints (1,153,319 cells, 384 macros, 6.1 GB, 2 h 4 min) before the last `s_exe` hold change, `szp_exposure` +163.7 ps (593,043 cells, 9,792 macros), `szp_audit` +846.0 ps (58,068 cells, 377 macros) and `szp_config` +685.9 ps (49,457 cells, 540 macros) with this tree's RTL, 10 other unit instances met on an earlier tree (`szp_exec` +94.1 ps), the order table and lookup not timed (known issue 4) | `make synth-unit-large UNIT=<unit>` |
 | Layout of single units | routed, no DRC, no negative slack at WC and BC | `szp_framer`: 4,582 cells, 512.1 um^2, every net routed, 0 DRC, setup +991.2 / +1,140.4 ps and hold +96.3 / -0.3 ps at WC / BC, 79 min (known issue 14) | `make pnr` |
 | Gate-level netlist against its RTL, 4,000 random cycles with a reset | every known output bit equal | `szp_framer`, `szp_decision`, `szp_issue`, `szp_egress` and `szp_rate` pass, each also leaving reset with every control output known | `make gate-sim` |
 | A top-level test with a unit's netlist | passes | `accept_basic` passes with the order framer's netlist | `make gate-test` |
@@ -111,21 +111,22 @@ otherwise. How each was measured is in `doc/verification.rst`.
 1. `mass_cancel_single` and `mass_cancel_single_large` miss 6,000 cycles, because 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves.
 2. The clock is not met in `szp_order_table`, -197.3 ps with 189 failing endpoints after buffering (`make synth-units-small`), because the accept at L reaches the negation of the stage-9 signed price through the follow of the order write (18 endpoints), and the execution lane's forwarded report still reaches the stage-8 reservation registers through the stage-7 change (168 endpoints, -101.2 ps) and the partial products of the fill (3 endpoints, -53.6 ps).
 3. The check between units fails the 16 bits of `slot.ord_reason` from `szp_issue` into `szp_lookup` at -130.7 ps, because it charges the issue a full input budget although its slot outputs are combinational from the framers' registers. Added through all three units, the path from a framer register to the lookup's register has about +371 ps.
-4. The large build's order table, lookup and kill units have not been timed on this tree, because each takes one to several hours and up to 13 GB in one Yosys process (the large exposure unit took 2 hours, and a large kill run was stopped for memory).
-5. Besides those of known issue 3, the check between units fails 328 port bits: `link.order_write` into `szp_exec` (-607.9 ps) and `link.exec_fwd` and `link.exec_write` back into `szp_order_table` (-502.5 and -207.5 ps), because both lanes trade rows settled by the accepts within one cycle, `exec_delta.release_notional` and `release_qty` into `szp_exposure` (-249.8 and -155.8 ps), because the second release is subtracted at S+7 right before the port, and `lookup.exe_position_full` into `szp_exposure` (-34.3 ps), because the lookup forms it behind the count of parked removals. The execution lane into configuration (+1,615.4 ps) and into lookup (+2,174.6 ps) and the positions table into the decision (+310.6 ps) are met. Top-level glue and wires are not timed, because no whole-block run was made.
-6. A tiled RAM's read address reaches its tiles in the cycle it is presented, because the order table forms its address from the lookup's handle in the same cycle, and its margin for placement is measured only without wire delay.
-7. `CAPACITY_POSITIONS` and the fill's anomaly bit 6 are also allowed while five or more positions removals wait and the stash is full, a bound argued and not proven, and the testbench's model allows the refusal of an order but not the fill's anomaly bit in that case.
-8. The exposure forwarding proof is bounded, because its induction step does not finish: the reservation to 16 cycles and the released and net notional to 15 in `make formal` (16 in `make formal-long`), which leaves forwarding from three to seven slots ahead, the positions ledger and the staging write that lands from Tc+40 to simulation only.
-9. `positions_churn` fails its own target of 600 freed pairs (438 freed), because its traffic opens more pairs than it closes; the model matched every output.
-10. The COID table's refusal of a stash entry that an accepted order further ahead holds has no test that reaches it, because it needs a COID sent to the stash in two slots one after another.
-11. After a gate cancel dropped at L, the testbench holds a stall of `s_ord` to a bound rather than the exact cycle when a sweep match lies in a lower block or another kill is in progress, because the specification then gives the session's read of a block only by the bound on the last block.
+4. The large build's `szp_kill` misses the clock, -63.8 ps with 749 failing endpoints after buffering, because the sweep's held row bits reach the summary read and its tiles' read address in one cycle, and the large order table (still in Yosys after two hours) and lookup have not been timed, because each takes hours in one Yosys process on the shared machine.
+5. Besides those of known issue 3, the check between units fails 328 port bits: `link.order_write` into `szp_exec` (-607.9 ps) and `link.exec_fwd` and `link.exec_write` back into `szp_order_table` (-502.5 and -207.5 ps), because both lanes trade rows settled by the accepts within one cycle, `exec_delta.release_notional` and `release_qty` into `szp_exposure` (-249.8 and -155.8 ps), because the second release is subtracted at S+7 right before the port, and `lookup.exe_position_full` into `szp_exposure` (-34.3 ps), because the lookup forms it behind the count of parked removals. Top-level glue and wires are not timed, because no whole-block run was made.
+6. A tiled RAM's read address misses its margin for the wires across its tiles in the large configuration unit (1,150.4 ps on the read enable against 1,650 ps), the large exposure unit (1,210.2 ps against 1,610 ps), the large kill unit (-38.9 ps against 350 ps) and the small lookup on an earlier tree (171.4 ps against 290 ps), because it reaches the tiles in the cycle it is presented and most readers form it in that cycle; the large order table (1,890 ps required) and large lookup (810 ps) are unchecked.
+7. `CAPACITY_POSITIONS` and the fill's anomaly bit 6 are also allowed while five or more positions removals wait, a bound argued and not proven, and no test makes the design report such a fill full where the model would also let it take an entry, so that branch of the model is not exercised.
+8. The exposure forwarding proof is bounded (the reservation at 16 cycles, the released and net notional at 15 in `make formal`, 16 in `make formal-long`), leaving forwarding from three to seven slots ahead to simulation, and the epoch reads proof is bounded at 20 cycles, which does not reach a staging write between a commit and its boundary (from Tc+40), because their induction steps do not finish (the epoch induction with invariants on the issue stage, the staging engine and the read pipeline ran 30 minutes without an answer).
+9. `coid_stash` has no large form, because keys that share both rows of the large COID table take about 2^28 hashes each, and its ports do not show whether a refusal came from an order further ahead or from the stash itself.
+10. `lookup_park_small` and `lookup_park_large` allow a positions refusal only under the waiting-removals rule, although the specification also allows one when eight entries share the way-1 row, so a refusal that the specification permits could fail them.
+11. After a gate cancel dropped at L, the testbench holds a stall of `s_ord` to a bound rather than the exact cycle when a sweep match lies in a lower block or another kill is in progress, because the specification then gives the session's read of a block only by the bound on the last block, and no run so far had a stall that only such a gate cancel explains.
 12. The scoreboard's check that `s_exe` takes no beat while four or more gate cancels after refused cancels wait counts one that is dropped at L only up to the slot of the record that ruled it out, because such a gate cancel shows no slot.
-13. `.ci/run` on two cores is over its 30-minute aim: 7,404 s on two pinned cores of the loaded machine on the tree before the kill sweep change, because 100 CPU minutes of builds and 125 of top-level and unit runs with coverage make up its test stage.
+13. `.ci/run` on two cores is over its 30-minute aim at 5,318 s, because the test stage takes about 3,500 CPU seconds of builds and 3,900 of runs, and each large-build test spends about 21 CPU seconds clearing 65,536 handles after reset at about 3,500 cycles a second.
 14. No unit has passed `make pnr`: `szp_framer` is routed with no DRC violation at -0.3 ps hold at BC after two attempts, and `szp_decision` reached global route at -0.4 ps hold at BC after two attempts, because the 100 ps output hold budget and the reference register's clock spread leave no margin after extraction.
-15. A venue that refuses forever gets one gate cancel per refusal with no limit per order, bounded only by the pacing and the rule of eight.
+15. A venue that refuses forever gets one gate cancel per refusal with no limit per order, bounded only by the pacing and the rule of eight, because a limit would leave a live order under a kill with no cancel.
 16. `CAPACITY_COID` is a free outcome after four orders ended in the last 256 cycles, a bound argued and not proven, so its check is weak under busy traffic.
 17. A `COMMIT` write while 16 commit records wait is answered SLVERR, because the commit queue holds 16.
 18. Only accepted gate cancels are audited, because a gate cancel dropped at L leaves no output.
 19. Kill releases are refused with SLVERR while a sweep is pending or running, so that a release never lets a new order into a sweep.
 20. The execution-lane audit record carries the epoch in force at its L, because the slot carries no epoch for reports.
-21. `gate_cancel_exec_hold` and `gate_cancel_exec_hold_large` fail the scoreboard's check that `s_exe` takes no beat while four or more gate cancels after refused cancels wait, because the design's `s_exe` hold rises one cycle after the fourth of them starts waiting, in the cycle after its refusing report's L, and so takes one beat at the start of each stretch (four in each test).
+21. The scoreboard takes an idle `m_aud` from 32 cycles after a report's L as proof that no flagged record follows, and drops the `s_ord` and `s_exe` stalls still waiting for judgement at a reset, because both are the testbench's own margins, not figures of the specification.
+22. A RAM wrapper's staged write can land once at the first clock edge of reset from power-up register values, because the staged enable is reset only from that edge; the tables are cleared after reset, so no row survives it.
