@@ -86,12 +86,12 @@ otherwise. How each was measured is in `doc/verification.rst`.
 |---|---|---|---|
 | Decision latency over every decision of every top-level test | 20 and 20 cycles | 20 and 20 over the 123 top-level tests | `make test` |
 | Backpressure, four sessions back to back, 20,000 orders with commits | none | 0 cycles, 20,000 orders and 19,984 reports in 30,932 cycles (`throughput_20k`) | `make test` |
-| The same over 200,000 orders | none | 0 cycles, 200,000 orders and 199,889 reports in 300,066 cycles with 221 commits, latency 20 and 20 (`throughput_200k`), with the other four tests of the list then, on the tree before this release's lookup, kill and testbench changes; the 16 full-length forms of shortened tests added to the list since were not all run | `make test-long` |
+| The same over 200,000 orders | none | 0 cycles, 200,000 orders and 199,889 reports in 300,066 cycles with 221 commits, latency 20 and 20 (`throughput_200k`); on three sessions 199,998 orders and 199,597 reports in 400,717 cycles, also 0 cycles; all 21 tests of the list pass | `make test-long` |
 | First record governed by a commit | completes at Tc+8 | Tc+8, also for a commit in a record's fourth beat (`commit_boundary`, `commit_fourth_beat`) | `make test` |
 | Commits while `m_aud` stalls | Tc+8, no audit record lost | 112 commits, 76 under the audit hold, each at Tc+8, every record in order (`commit_audit_stall`) | `make test` |
 | Mass cancel of 1,000 orders over four sessions | within 6,000 cycles | Tk+1,675 to the last beat (`mass_cancel_spread`) | `make test` |
 | Mass cancel of 1,000 orders on one session | within 6,000 cycles | Tk+6,061 (small), Tk+6,175 (large), known issue 1 | `make test` |
-| Kills with the venue answering, refusing and refusing again | every order of the target closed, bounds met | `random_kill_live` and `random_kill_live_large` pass (522 and 571 gate cancels, 23 and 15 of them after refused cancels; their full-length forms in `make test-long` sent 1,383 and 4,376 on an earlier tree), the venue's six refusals of one order's cancel in `gate_cancel_refused` are answered by six gate cancels, and `gate_cancel_exec_hold` has no `s_exe` beat in the 657 cycles (672 in the large build) with four or more gate cancels after refused cancels waiting | `make test` |
+| Kills with the venue answering, refusing and refusing again | every order of the target closed, bounds met | `random_kill_live` and `random_kill_live_large` pass (522 and 571 gate cancels, 23 and 15 of them after refused cancels; their full-length forms in `make test-long` send 1,383 and 4,376, 54 and 374 of them after refused cancels), the venue's six refusals of one order's cancel in `gate_cancel_refused` are answered by six gate cancels, and `gate_cancel_exec_hold` has no `s_exe` beat in the 657 cycles (672 in the large build) with four or more gate cancels after refused cancels waiting | `make test` |
 | Open orders before the first `CAPACITY_COID`, four sessions at full rate | 65,536 | 65,536 (`table_capacity`) | `make test` |
 | Top-level and unit tests | every expect-pass test passes | 241 of 243 pass, the other 2 are known issue 1 | `make test` |
 | Formal proofs | every proof passes | 15 of 15 in 418 s (exposure forwarding and epoch reads bounded, known issue 8) | `make formal` |
