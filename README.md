@@ -111,7 +111,7 @@ otherwise. How each was measured is in `doc/verification.rst`.
 1. `mass_cancel_single` and `mass_cancel_single_large` miss 6,000 cycles, because 1,000 gate cancels on one `m_ord` need 6,000 cycles by themselves.
 2. The clock is not met in `szp_order_table`, -197.3 ps with 189 failing endpoints after buffering (`make synth-units-small`), because the accept at L reaches the negation of the stage-9 signed price through the follow of the order write (18 endpoints), and the execution lane's forwarded report still reaches the stage-8 reservation registers through the stage-7 change (168 endpoints, -101.2 ps) and the partial products of the fill (3 endpoints, -53.6 ps).
 3. The check between units fails the 16 bits of `slot.ord_reason` from `szp_issue` into `szp_lookup` at -130.7 ps, because it charges the issue a full input budget although its slot outputs are combinational from the framers' registers. Added through all three units, the path from a framer register to the lookup's register has about +371 ps.
-4. The large build's `szp_kill` misses the clock, -63.8 ps with 749 failing endpoints after buffering, because the sweep's held row bits reach the summary read and its tiles' read address in one cycle, and the large order table (still in Yosys after two hours) and lookup have not been timed, because each takes hours in one Yosys process on the shared machine.
+4. The large build's `szp_kill` misses the clock, -63.8 ps with 749 failing endpoints after buffering, because the sweep's held row bits reach the summary read and its tiles' read address in one cycle, and the large order table (its Yosys pass alone took 8,046 s, and its timing had not finished when this list was written) and lookup have not been timed, because each takes hours in one Yosys process on the shared machine.
 5. Besides those of known issue 3, the check between units fails 328 port bits: `link.order_write` into `szp_exec` (-607.9 ps) and `link.exec_fwd` and `link.exec_write` back into `szp_order_table` (-502.5 and -207.5 ps), because both lanes trade rows settled by the accepts within one cycle, `exec_delta.release_notional` and `release_qty` into `szp_exposure` (-249.8 and -155.8 ps), because the second release is subtracted at S+7 right before the port, and `lookup.exe_position_full` into `szp_exposure` (-34.3 ps), because the lookup forms it behind the count of parked removals. Top-level glue and wires are not timed, because no whole-block run was made.
 6. A tiled RAM's read address misses its margin for the wires across its tiles in the large configuration unit (1,150.4 ps on the read enable against 1,650 ps), the large exposure unit (1,210.2 ps against 1,610 ps), the large kill unit (-38.9 ps against 350 ps) and the small lookup on an earlier tree (171.4 ps against 290 ps), because it reaches the tiles in the cycle it is presented and most readers form it in that cycle; the large order table (1,890 ps required) and large lookup (810 ps) are unchecked.
 7. `CAPACITY_POSITIONS` and the fill's anomaly bit 6 are also allowed while five or more positions removals wait, a bound argued and not proven, and no test makes the design report such a fill full where the model would also let it take an entry, so that branch of the model is not exercised.
