@@ -58,11 +58,13 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Raise the hold repair budget after clock tree synthesis and global route
-# Repair hold to 5 ps above zero, because no repair follows detailed route and
-# its extracted wires differ from the estimates of global route.
+# Repair hold to 25 ps above zero, because no repair follows detailed route
+# and the extracted wires took up to 5 ps more than the estimates of global
+# route in the framer and decision runs. The port hold budget of the SDC is
+# unchanged, only the repair target moves.
 export PRE_CTS_TCL          = $(SZP_ROOT)/syn/szp_pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SZP_ROOT)/syn/szp_pnr_hold.tcl
-export HOLD_SLACK_MARGIN    = 5
+export HOLD_SLACK_MARGIN    = 25
 
 # Size the floorplan
 export CORE_UTILIZATION    ?= 40
