@@ -60,6 +60,7 @@ MACROS = [
 DONT_USE = ["*x1p*_ASAP7*", "*xp*_ASAP7*", "SDF*", "ICG*"]
 SUMMARY_ROW = re.compile(r"^(\S+) \([^)]*\)\s+(\S+) \([^)]*\)\s+(-?\d+(?:\.\d+)?)$")
 INDEX = re.compile(r"\[\d+\]")
+BITWISE = {"$buf", "$pos", "$not", "$and", "$or", "$xor", "$xnor", "$mux"}
 UNIT_SDC = """# Unit timing constraints
 
 set period {period}
@@ -186,6 +187,10 @@ def main():
     parser.add_argument("--root", default=str(ROOT), help="tree to synthesize")
     parser.add_argument("--summary-only", action="store_true",
                         help="print the figures of an earlier run in --out")
+    parser.add_argument("--report-only", action="store_true",
+                        help="time again the netlists that an earlier run left in --out, "
+                        "skipping Yosys; with --units, every unit and the check between "
+                        "units")
     parser.add_argument("--speed-script", action="store_true",
                         help="map with the flow's ABC speed script instead of the single pass")
     parser.add_argument("--no-repair", action="store_true",
@@ -245,10 +250,21 @@ def main():
         return run_units(args, out, repair, env, root)
     if args.summary_only:
         return summarize(args, out, repair)
-    out.mkdir(parents=True, exist_ok=True)
-    for stale in out.glob("*"):
-        if stale.is_file():
-            stale.unlink()
+    subject = f"unit {args.unit} of the {args.build} build" if args.unit else f"{args.build} build"
+    if args.report_only:
+        print(f"synth: {subject}, timing the netlist in {out} again", flush=True)
+        missing = [name for name in ("netlist.v", "stat.json", "design.txt")
+                   if not (out / name).exists()]
+        if missing:
+            return fail(f"no {' '.join(missing)} in {out} to time again")
+        for stale in out.glob("*"):
+            if stale.name.startswith(("timing_", "repaired_")):
+                stale.unlink()
+    else:
+        out.mkdir(parents=True, exist_ok=True)
+        for stale in out.glob("*"):
+            if stale.is_file():
+                stale.unlink()
 
     # Constrain a unit's ports
     if args.unit:
@@ -256,16 +272,16 @@ def main():
 
     # Synthesize
     mapping = "flow ABC speed script" if args.speed_script else "single-pass ABC script"
-    subject = f"unit {args.unit} of the {args.build} build" if args.unit else f"{args.build} build"
-    print(f"synth: {subject} with the {mapping}, reports in {out}", flush=True)
-    if run("Yosys", ["yosys", "-q", "-l", str(out / "yosys.log"), "-c", str(ROOT / "syn" / "szp_synth.tcl")],
-           out / "yosys.out", env, root):
-        return fail(f"Yosys stopped, see {out / 'yosys.log'}")
-    for line in (out / "yosys.out").read_text(errors="replace").splitlines():
-        if line.startswith("synth: "):
-            print(line, flush=True)
-    if not (out / "netlist.v").exists() or not (out / "stat.json").exists():
-        return fail("Yosys wrote no netlist or statistics")
+    if not args.report_only:
+        print(f"synth: {subject} with the {mapping}, reports in {out}", flush=True)
+        if run("Yosys", ["yosys", "-q", "-l", str(out / "yosys.log"), "-c",
+                         str(ROOT / "syn" / "szp_synth.tcl")], out / "yosys.out", env, root):
+            return fail(f"Yosys stopped, see {out / 'yosys.log'}")
+        for line in (out / "yosys.out").read_text(errors="replace").splitlines():
+            if line.startswith("synth: "):
+                print(line, flush=True)
+        if not (out / "netlist.v").exists() or not (out / "stat.json").exists():
+            return fail("Yosys wrote no netlist or statistics")
 
     # Time as mapped
     if run("OpenSTA", ["sta", "-no_splash", "-exit", str(ROOT / "syn" / "szp_sta.tcl")],
@@ -352,7 +368,8 @@ def unit_folder(path):
 def unit_figures(out):
     """Return the figures of one unit run, or None when a report is missing."""
     names = ["stat.json", "design.txt", "timing_totals.txt", "repaired_totals.txt",
-             "timing_ports.txt", "repaired_ports.txt", "repaired_macro_pins.txt"]
+             "timing_ports.txt", "repaired_ports.txt", "repaired_macro_pins.txt",
+             "timing_through.txt", "repaired_through.txt"]
     if any(not (out / name).exists() for name in names):
         return None
     stat, design = read_statistics(out)
@@ -365,6 +382,14 @@ def unit_figures(out):
             "mapped": mapped, "repaired": repaired}
 
 
+def port_slack(word):
+    """Return a reported slack, None where no path is constrained."""
+    if word == "none":
+        return None
+    slack = float(word)
+    return None if abs(slack) > 1e9 else slack
+
+
 def read_ports(path):
     """Return the worst slack of each port bit, None where no path is constrained."""
     ports = {}
@@ -372,15 +397,34 @@ def read_ports(path):
         words = line.split()
         if len(words) != 3 or words[0] not in ("input", "output"):
             raise ValueError(f"unparsed line in {path}: {line}")
-        if words[2] == "none":
-            ports[words[1]] = None
-            continue
         try:
-            slack = float(words[2])
+            ports[words[1]] = port_slack(words[2])
         except ValueError:
             raise ValueError(f"unparsed slack in {path}: {line}") from None
-        ports[words[1]] = None if abs(slack) > 1e9 else slack
     return ports
+
+
+def read_through(path):
+    """Return the slacks of each output from registers, of each input to registers, and
+    of each input-to-output pair keyed by output, as (input, slack, bounded)."""
+    registered = {}
+    captured = {}
+    through = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        try:
+            if len(words) == 3 and words[0] == "registered":
+                registered[words[1]] = port_slack(words[2])
+            elif len(words) == 3 and words[0] == "captured":
+                captured[words[1]] = port_slack(words[2])
+            elif len(words) == 5 and words[0] == "through" and words[4] in ("exact", "bound"):
+                through.setdefault(words[2], []).append(
+                    (words[1], float(words[3]), words[4] == "bound"))
+            else:
+                raise ValueError
+        except ValueError:
+            raise ValueError(f"unparsed line in {path}: {line}") from None
+    return registered, captured, through
 
 
 def run_units(args, out, repair, env, root):
@@ -388,13 +432,15 @@ def run_units(args, out, repair, env, root):
     status = 0
     pending = [] if args.summary_only else \
         [path for path in UNITS if not (args.keep_done and unit_figures(out / unit_folder(path)))]
+    if args.report_only and not (out / "top.json").exists():
+        return fail(f"no top.json in {out} to time again")
 
     # Elaborate the build once and write each unit to its own file, unless an
     # earlier run of the same tree left every file still needed
     split = out / "split"
     kept = args.keep_done and (out / "top.json").exists() and \
         all((split / f"{unit_folder(path)}.il.module").exists() for path in pending)
-    if pending and kept:
+    if pending and (kept or args.report_only):
         print(f"synth: {args.build} build, keeping the elaboration in {split}", flush=True)
     elif pending:
         split.mkdir(exist_ok=True)
@@ -424,6 +470,8 @@ def run_units(args, out, repair, env, root):
             command.append("--speed-script")
         if not repair:
             command.append("--no-repair")
+        if args.report_only:
+            command.append("--report-only")
         if subprocess.run(command).returncode:
             print(f"synth: unit {path} stopped", flush=True)
             status = 1
@@ -468,17 +516,51 @@ def run_units(args, out, repair, env, root):
     return status
 
 
+def glue_sources(cell):
+    """Return each output bit of a top-level glue cell with the input bits it depends on."""
+    directions = cell.get("port_directions", {})
+    connections = cell["connections"]
+    inputs = [port for port in connections if directions.get(port) == "input"]
+    outputs = [port for port in connections if directions.get(port) == "output"]
+    pairs = []
+
+    # Bitwise cells map bit to bit, with a select feeding every bit
+    if cell["type"] in BITWISE and outputs == ["Y"]:
+        width = len(connections["Y"])
+        data = [port for port in inputs if port != "S"]
+        if all(len(connections[port]) == width for port in data):
+            for index, bit in enumerate(connections["Y"]):
+                sources = [connections[port][index] for port in data] + connections.get("S", [])
+                pairs.append((bit, [source for source in sources if not isinstance(source, str)]))
+            return pairs
+
+    # Anything else maps every input bit to every output bit
+    every = [bit for port in inputs for bit in connections[port] if not isinstance(bit, str)]
+    return [(bit, every) for port in outputs for bit in connections[port]]
+
+
 def check_connections(out, figures):
-    """Check every connection between units against one period. Return 1 on a miss."""
+    """Check every path between units against one period. Return 1 on a miss."""
     # Read how the top connects its units
     top_json = out / "top.json"
     netlist = json.loads(top_json.read_text())
     top = netlist["modules"]["szp_gate"]
 
+    views = {"mapped": "timing", "buffered": "repaired"}
     ports = {}
+    slacks = {}
     for path in figures:
-        ports[path] = {"mapped": read_ports(out / unit_folder(path) / "timing_ports.txt"),
-                       "buffered": read_ports(out / unit_folder(path) / "repaired_ports.txt")}
+        folder = out / unit_folder(path)
+        ports[path] = {view: read_ports(folder / f"{prefix}_ports.txt")
+                       for view, prefix in views.items()}
+        slacks[path] = {view: read_through(folder / f"{prefix}_through.txt")
+                        for view, prefix in views.items()}
+        for view, prefix in views.items():
+            registered, captured, _ = slacks[path][view]
+            listed = set(registered) | set(captured)
+            if listed != set(ports[path][view]):
+                raise ValueError(f"{folder / f'{prefix}_through.txt'} and its ports report "
+                                 "list different ports")
 
     # Find the timed run of each instance
     def timed(cell_type):
@@ -498,7 +580,9 @@ def check_connections(out, figures):
     # Index drivers and loads of every net bit
     drivers = {}
     loads = {}
-    glue = []
+    inputs_of = {}
+    forward = {}
+    backward = {}
     for name, cell in top["cells"].items():
         path = timed(cell["type"])
         directions = cell.get("port_directions", {})
@@ -517,6 +601,8 @@ def check_connections(out, figures):
                 if any(bit not in known for bit in names):
                     raise KeyError(f"port {port} of {name} is not in the reports of {path}")
             for bit, bit_label in zip(bits, names):
+                if path is not None and direction == "input":
+                    inputs_of[(name, bit_label)] = bit
                 if isinstance(bit, str):
                     continue
                 endpoint = (name, path, bit_label)
@@ -525,71 +611,179 @@ def check_connections(out, figures):
                 else:
                     loads.setdefault(bit, []).append(endpoint)
         if path is None:
-            inputs = [bit for port, bits in cell["connections"].items()
-                      if directions.get(port) == "input" for bit in bits if not isinstance(bit, str)]
-            outputs = [bit for port, bits in cell["connections"].items()
-                       if directions.get(port) == "output" for bit in bits if not isinstance(bit, str)]
-            glue.append((name, inputs, outputs))
-    through = {}
-    for name, inputs, outputs in glue:
-        for bit in inputs:
-            through.setdefault(bit, set()).update(outputs)
+            for bit, sources in glue_sources(cell):
+                if isinstance(bit, str):
+                    continue
+                backward[bit] = sources
+                for source in sources:
+                    forward.setdefault(source, set()).add(bit)
+    top_inputs = {}
+    top_outputs = {}
+    for port, entry in top["ports"].items():
+        for index, bit in enumerate(entry["bits"]):
+            if isinstance(bit, str) or port in ("clk", "rst"):
+                continue
+            label = bit_name(port, index, len(entry["bits"]))
+            (top_inputs if entry["direction"] == "input" else top_outputs)[bit] = label
+
+    def reached(bit):
+        """Return the unit inputs and top-level outputs that a net bit reaches through glue."""
+        seen = {bit}
+        frontier = [bit]
+        units = []
+        outputs = []
+        while frontier:
+            current = frontier.pop()
+            if current in top_outputs:
+                outputs.append(top_outputs[current])
+            for load_name, load_path, load_port in loads.get(current, []):
+                if load_path is not None:
+                    units.append((load_name, load_path, load_port))
+            for following in forward.get(current, ()):
+                if following not in seen:
+                    seen.add(following)
+                    frontier.append(following)
+        return units, outputs
+
+    def sources(bit):
+        """Return the unit outputs and top-level inputs that drive a net bit through glue."""
+        seen = {bit}
+        frontier = [bit]
+        found = []
+        while frontier:
+            current = frontier.pop()
+            if current in drivers and drivers[current][1] is not None:
+                found.append(("unit", drivers[current]))
+            elif current in top_inputs:
+                found.append(("port", top_inputs[current]))
+            elif current in backward:
+                for source in backward[current]:
+                    if source not in seen:
+                        seen.add(source)
+                        frontier.append(source)
+            elif current not in (top["ports"]["clk"]["bits"] + top["ports"]["rst"]["bits"]):
+                raise ValueError(f"net bit {current} has no driver")
+        return found
+
+    # Trace a feed-through output back to registers or top-level inputs
+    # Each entry holds the summed port slacks, the connections crossed, whether
+    # a bound stands in for an exact slack, and the route.
+    memo = {}
+
+    def chains(name, path, label, view, stack):
+        key = (name, label, view)
+        if key in memo:
+            return memo[key]
+        if key in stack:
+            raise ValueError(f"combinational loop between units through {name}/{label}")
+        stack.add(key)
+        found = []
+        for in_label, slack, bounded in slacks[path][view][2].get(label, ()):
+            hop = f"{name} ({in_label} to {label})"
+            if (name, in_label) not in inputs_of:
+                raise KeyError(f"input {in_label} of {name} is not connected at the top")
+            bit = inputs_of[(name, in_label)]
+            if isinstance(bit, str):
+                continue
+            for kind, source in sources(bit):
+                if kind == "port":
+                    found.append((slack, 0, bounded, (source, hop)))
+                    continue
+                source_name, source_path, source_label = source
+                start = slacks[source_path][view][0][source_label]
+                if start is not None:
+                    found.append((start + slack, 1, bounded,
+                                  (f"{source_name}/{source_label}", hop)))
+                for before, crossed, before_bounded, route in chains(
+                        source_name, source_path, source_label, view, stack):
+                    found.append((before + slack, crossed + 1, bounded or before_bounded,
+                                  route + (hop,)))
+        stack.discard(key)
+        memo[key] = found
+        return found
 
     # Follow each unit output through top-level glue to the unit inputs it reaches
     share = 2 * UNIT_IO_SHARE * CLOCK_PS
-    results = []
+    direct = []
+    chained = {}
     unconstrained = 0
     for bit, (driver_name, driver_path, driver_port) in drivers.items():
         if driver_path is None:
             continue
-        seen = {bit}
-        frontier = [bit]
-        while frontier:
-            current = frontier.pop()
-            for load_name, load_path, load_port in loads.get(current, []):
-                if load_path is None:
-                    for following in through.get(current, ()):
-                        if following not in seen:
-                            seen.add(following)
-                            frontier.append(following)
-                    continue
-                slacks = []
-                for view in ("mapped", "buffered"):
-                    # An input left unconnected as mapped stays so after buffering
-                    launch = ports[driver_path][view][driver_port]
-                    capture = ports[load_path][view][load_port]
-                    if ports[load_path]["mapped"][load_port] is None:
-                        capture = None
-                    slacks.append(None if launch is None or capture is None
+        units, outputs = reached(bit)
+        start = f"{driver_name}/{driver_port}"
+        for load_name, load_path, load_port in units:
+            slack_pair = []
+            for view in views:
+                # An input left unconnected as mapped stays so after buffering
+                launch = slacks[driver_path][view][0][driver_port]
+                capture = slacks[load_path][view][1][load_port]
+                if ports[load_path]["mapped"][load_port] is None:
+                    capture = None
+                slack_pair.append(None if launch is None or capture is None
                                   else launch + capture - share)
-                if slacks[1] is None:
-                    unconstrained += 1
-                    continue
-                results.append((slacks[1], slacks[0], f"{driver_name}/{driver_port}",
-                                f"{load_name}/{load_port}"))
-    if not results:
+            if slack_pair[1] is None:
+                unconstrained += 1
+            else:
+                direct.append((slack_pair[1], slack_pair[0], (start, f"{load_name}/{load_port}"),
+                               False))
+
+        # Chain the paths that pass through the driver
+        ends = [(f"{name}/{port}", path, port) for name, path, port in units] + \
+            [(port, None, None) for port in outputs]
+        for view in views:
+            traced = chains(driver_name, driver_path, driver_port, view, set())
+            if not traced:
+                continue
+            for end, load_path, load_port in ends:
+                capture = 0.0
+                crossing = 0
+                if load_path is not None:
+                    capture = slacks[load_path][view][1][load_port]
+                    crossing = 1
+                    if capture is None or ports[load_path]["mapped"][load_port] is None:
+                        continue
+                for before, crossed, bounded, route in traced:
+                    # A path from a top-level input to a top-level output
+                    # stays within one unit, whose own report times it
+                    if crossed + crossing == 0:
+                        continue
+                    key = route + (end,)
+                    entry = chained.setdefault(key, [None, None, False])
+                    entry[0 if view == "buffered" else 1] = \
+                        before + capture - share * (crossed + crossing)
+                    entry[2] = entry[2] or bounded
+    results = direct + [(buffered, mapped, route, bounded)
+                        for route, (buffered, mapped, bounded) in chained.items()
+                        if buffered is not None]
+    if not direct:
         raise ValueError("no constrained connection between units was found")
 
-    # Report the connections, worst first
+    # Report the connections and chained paths, worst first
     results.sort(key=lambda row: row[0])
-    lines = [f"{buffered:9.1f} {'-' if mapped is None else f'{mapped:.1f}':>9}  {start}  ->  {end}"
-             for buffered, mapped, start, end in results]
+    lines = [f"{buffered:9.1f} {'-' if mapped is None else f'{mapped:.1f}':>9}  "
+             f"{'  ->  '.join(route)}{'  (bound)' if bounded else ''}"
+             for buffered, mapped, route, bounded in results]
     (out / "connections.txt").write_text(
-        "# slack after buffering, slack as mapped, driving and receiving port bit\n"
-        + "\n".join(lines) + "\n")
+        "# slack after buffering, slack as mapped, route from the driving port bit through "
+        "every feed-through unit to the receiving port bit\n" + "\n".join(lines) + "\n")
     failing = [row for row in results if row[0] < 0]
-    print(f"synth: timing between units: {len(results)} port-bit connections, "
-          f"{unconstrained} with no constrained path at one end, worst slack "
-          f"{results[0][0]:.1f} ps after buffering, {len(failing)} failing")
-    print("synth: timing between units: each slack adds the two ends' port slacks and takes "
-          f"back their {share:.0f} ps of port budget; top-level glue and wires are not timed")
+    bounded = sum(1 for row in results if row[3])
+    print(f"synth: timing between units: {len(direct)} port-bit connections, "
+          f"{unconstrained} with no constrained path at one end, "
+          f"{len(results) - len(direct)} chained paths through feed-throughs "
+          f"({bounded} bounded), worst slack {results[0][0]:.1f} ps after buffering, "
+          f"{len(failing)} failing")
+    print("synth: timing between units: each slack adds the port slacks along the path "
+          f"and takes back {share:.0f} ps of port budget per connection; top-level glue and "
+          "wires are not timed")
     shown = set()
-    for buffered, mapped, start, end in results:
-        key = (INDEX.sub("[*]", start), INDEX.sub("[*]", end))
+    for buffered, mapped, route, bounded in results:
+        key = INDEX.sub("[*]", "  ->  ".join(route))
         if key in shown:
             continue
         shown.add(key)
-        print(f"  {buffered:9.1f}  {start}  ->  {end}")
+        print(f"  {buffered:9.1f}  {'  ->  '.join(route)}{'  (bound)' if bounded else ''}")
         if len(shown) == 10:
             break
     return 1 if failing else 0

@@ -95,4 +95,76 @@ if {$::env(SZP_UNIT) ne ""} {
     puts $report "$kind [format %.1f [lindex $entry 0]] [lindex $entry 1] [lindex $entry 2]"
   }
   close $report
+
+  # Find the worst paths from input ports to each output port
+  # Enumeration goes worst first, so an input of the fanin that the first
+  # $depth paths to an output miss has no worse slack than the last of them,
+  # and that slack is written as its bound.
+  set depth 64
+  set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk rst}]]
+  set input_names [dict create]
+  foreach port $data_inputs {
+    dict set input_names [get_full_name $port] 1
+  }
+  set through [dict create]
+  set last [dict create]
+  set count [dict create]
+  if {[llength $data_inputs] > 0} {
+    set paths [find_timing_paths -from $data_inputs -to [all_outputs] -path_delay max \
+      -endpoint_path_count $depth -group_path_count [expr {$depth * [llength [all_outputs]]}] \
+      -unique_paths_to_endpoint]
+    foreach path $paths {
+      set start [get_full_name [get_property $path startpoint]]
+      set end [get_full_name [get_property $path endpoint]]
+      set slack [get_property $path slack]
+      if {![dict exists $through $end $start]} {
+        dict set through $end $start $slack
+      }
+      dict set last $end $slack
+      dict incr count $end
+    }
+  }
+
+  # Write each input-to-output pair, exact or bounded
+  set report [open $out/${prefix}_through.txt w]
+  foreach port [all_outputs] {
+    set end [get_full_name $port]
+    if {![dict exists $through $end]} {
+      continue
+    }
+    set fanin [dict create]
+    foreach pin [get_fanin -to $port -startpoints_only -flat] {
+      set start [get_full_name $pin]
+      if {[dict exists $input_names $start]} {
+        dict set fanin $start 1
+      }
+    }
+    dict for {start slack} [dict get $through $end] {
+      puts $report "through $start $end $slack exact"
+      dict unset fanin $start
+    }
+    if {[dict get $count $end] < $depth} {
+      continue
+    }
+    foreach start [dict keys $fanin] {
+      puts $report "through $start $end [dict get $last $end] bound"
+    }
+  }
+
+  # Time the ports again without the paths between them
+  set_false_path -from $data_inputs -to [all_outputs]
+  foreach port [concat $data_inputs [all_outputs]] {
+    set name [get_full_name $port]
+    set direction [get_property $port direction]
+    set slack [get_property $port slack_max]
+    if {![string is double -strict $slack] || abs($slack) > 1e9} {
+      set slack none
+    }
+    if {$direction eq "input"} {
+      puts $report "captured $name $slack"
+    } else {
+      puts $report "registered $name $slack"
+    }
+  }
+  close $report
 }
