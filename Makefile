@@ -56,7 +56,8 @@ test-long:
 # Synthesize and time every build on ASAP7 with the RAM macro view, one
 # top-level unit per Yosys process, then check the timing between units. Needs
 # FLOW_HOME. SYNTH_FLAGS=--speed-script maps with the flow's ABC script instead
-# of the single pass, and SYNTH_FLAGS=--keep-done keeps units already finished.
+# of the single pass, SYNTH_FLAGS=--keep-done keeps units already finished, and
+# SYNTH_FLAGS=--report-only times the netlists of an earlier run again.
 SYNTH_THREADS ?= 2
 SYNTH_FLAGS ?=
 

@@ -307,10 +307,22 @@ with a memory cap, at full size with the RAM macro view and the ASAP7 slow
 corner. Each unit is timed at 2,560 ps with every port given a quarter of the
 period, as mapped and after OpenROAD's buffering before placement. It prints
 cells, macros and area per unit, the worst slack and failing endpoints, the
-worst slack of each kind of macro pin, and a check that the budgets of the two
-ends of every connection between units add up to no more than one period.
+worst slack of each kind of macro pin, and the timing between units.
 ``make ram-tables`` lists every table with its depth, width, ports, macro and
 tile count (the RAMs section of the design description).
+
+The check between units adds, for every connection, the driving output's slack
+from registers and macros to the receiving input's slack to registers and
+macros, less 1,280 ps of port budget. An output that is combinational from
+inputs of its unit is traced back through top-level glue and further
+feed-throughs to the registers or top-level input where its path starts, and
+every such chain is reported with its route and the sum of its port slacks less
+1,280 ps per connection, while a chain that cannot be resolved fails the check.
+An input-to-output slack is exact for the inputs met in the 64 worst paths to an
+output and is conservatively taken as the slack of the 64th path for any further
+input, and top-level glue and wires are not timed. ``make synth-units-small
+SYNTH_FLAGS=--report-only`` times the netlists of an earlier run again without
+Yosys.
 
 The layout flow runs unit by unit, because the whole block maps to about
 975,000 cells in the small build. One run is held to about 20,000 cells, so

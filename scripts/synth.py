@@ -358,6 +358,29 @@ def summarize(args, out, repair):
         print(f"synth: repair_design: {', '.join(changes) or 'no change reported'}")
         if not print_timing("after repair_design", out, "repaired", args):
             return fail("the repaired timing report holds no worst slack or no path")
+
+    # Report the paths from inputs to outputs
+    if args.unit:
+        prefix = "repaired" if repair else "timing"
+        if not (out / f"{prefix}_through.txt").exists():
+            return fail(f"no {prefix}_through.txt in {out}")
+        try:
+            _, _, through = read_through(out / f"{prefix}_through.txt")
+        except ValueError as error:
+            return fail(str(error))
+        pairs = [(slack, start, end, bounded) for end, entries in through.items()
+                 for start, slack, bounded in entries]
+        worst = f", worst slack {min(pairs)[0]:.1f} ps" if pairs else ""
+        print(f"synth: {len(through)} outputs combinational from inputs, {len(pairs)} "
+              f"input-to-output pairs, {sum(1 for row in pairs if row[3])} bounded{worst}")
+        shown = set()
+        for slack, start, end, bounded in sorted(pairs):
+            key = (INDEX.sub("[*]", start), INDEX.sub("[*]", end))
+            if key not in shown:
+                shown.add(key)
+                print(f"  {slack:9.1f}  {start}  ->  {end}{'  (bound)' if bounded else ''}")
+            if len(shown) == args.paths:
+                break
     return 0
 
 
