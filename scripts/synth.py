@@ -800,6 +800,25 @@ def check_connections(out, figures):
     print("synth: timing between units: each slack adds the port slacks along the path "
           f"and takes back {share:.0f} ps of port budget per connection; top-level glue and "
           "wires are not timed")
+
+    # List the feed-throughs of each instance and the chained paths through them
+    passing = {}
+    for buffered, mapped, route, bounded in results:
+        for hop in route[1:-1]:
+            name = hop.split(" (", 1)[0]
+            count, worst = passing.get(name, (0, buffered))
+            passing[name] = (count + 1, min(worst, buffered))
+    print("synth: timing between units: outputs combinational from inputs by instance")
+    for name, cell in top["cells"].items():
+        path = timed(cell["type"])
+        if path is None:
+            continue
+        fed = len(slacks[path]["buffered"][2])
+        count, worst = passing.get(name, (0, None))
+        if fed or count:
+            print(f"  {name:34} {fed:6} outputs, {count:8} chained paths"
+                  + (f", worst slack {worst:.1f} ps" if count else ""))
+
     shown = set()
     for buffered, mapped, route, bounded in results:
         key = INDEX.sub("[*]", "  ->  ".join(route))
