@@ -132,22 +132,17 @@ if {$::env(SZP_UNIT) ne ""} {
     if {![dict exists $through $end]} {
       continue
     }
-    set fanin [dict create]
-    foreach pin [get_fanin -to $port -startpoints_only -flat] {
-      set start [get_full_name $pin]
-      if {[dict exists $input_names $start]} {
-        dict set fanin $start 1
-      }
-    }
     dict for {start slack} [dict get $through $end] {
       puts $report "through $start $end $slack exact"
-      dict unset fanin $start
     }
     if {[dict get $count $end] < $depth} {
       continue
     }
-    foreach start [dict keys $fanin] {
-      puts $report "through $start $end [dict get $last $end] bound"
+    foreach pin [get_fanin -to $port -startpoints_only -flat] {
+      set start [get_full_name $pin]
+      if {[dict exists $input_names $start] && ![dict exists $through $end $start]} {
+        puts $report "through $start $end [dict get $last $end] bound"
+      }
     }
   }
 
