@@ -579,9 +579,11 @@ def check_connections(out, figures):
         slacks[path] = {view: read_through(folder / f"{prefix}_through.txt")
                         for view, prefix in views.items()}
         for view, prefix in views.items():
-            registered, captured, _ = slacks[path][view]
+            registered, captured, through = slacks[path][view]
             listed = set(registered) | set(captured)
-            if listed != set(ports[path][view]):
+            named = set(through) | {start for entries in through.values()
+                                    for start, _, _ in entries}
+            if listed != set(ports[path][view]) or not named <= listed:
                 raise ValueError(f"{folder / f'{prefix}_through.txt'} and its ports report "
                                  "list different ports")
 
