@@ -315,9 +315,10 @@ The check between units adds, for every connection, the driving output's slack
 from registers and macros to the receiving input's slack to registers and
 macros, less 1,280 ps of port budget. An output that is combinational from
 inputs of its unit is traced back through top-level glue and further
-feed-throughs to the registers or top-level input where its path starts, and
-every such chain is reported with its route and the sum of its port slacks less
-1,280 ps per connection, while a chain that cannot be resolved fails the check.
+feed-throughs to the registers or top-level input where its path starts. The
+worst chain from each start to each end is reported with its route and the sum
+of its port slacks less 1,280 ps per connection, and a chain that cannot be
+resolved fails the check.
 An input-to-output slack is exact for the inputs met in the 64 worst paths to an
 output and is conservatively taken as the slack of the 64th path for any further
 input, and top-level glue and wires are not timed. ``make synth-units-small

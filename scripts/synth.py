@@ -691,9 +691,16 @@ def check_connections(out, figures):
         return found
 
     # Trace a feed-through output back to registers or top-level inputs
-    # Each entry holds the summed port slacks, the connections crossed, whether
-    # a bound stands in for an exact slack, and the route.
+    # Each start keeps only its worst route, as the summed port slacks, the
+    # connections crossed, whether a bound stands in for an exact slack, and
+    # the route. Keeping every route can grow with the product of the fanins.
+    share = 2 * UNIT_IO_SHARE * CLOCK_PS
     memo = {}
+
+    def keep(found, start, entry):
+        if start not in found or \
+                entry[0] - share * entry[1] < found[start][0] - share * found[start][1]:
+            found[start] = entry
 
     def chains(name, path, label, view, stack):
         key = (name, label, view)
@@ -702,7 +709,7 @@ def check_connections(out, figures):
         if key in stack:
             raise ValueError(f"combinational loop between units through {name}/{label}")
         stack.add(key)
-        found = []
+        found = {}
         for in_label, slack, bounded in slacks[path][view][2].get(label, ()):
             hop = f"{name} ({in_label} to {label})"
             if (name, in_label) not in inputs_of:
@@ -712,23 +719,22 @@ def check_connections(out, figures):
                 continue
             for kind, source in sources(bit):
                 if kind == "port":
-                    found.append((slack, 0, bounded, (source, hop)))
+                    keep(found, source, (slack, 0, bounded, (source, hop)))
                     continue
                 source_name, source_path, source_label = source
                 start = slacks[source_path][view][0][source_label]
                 if start is not None:
-                    found.append((start + slack, 1, bounded,
-                                  (f"{source_name}/{source_label}", hop)))
-                for before, crossed, before_bounded, route in chains(
-                        source_name, source_path, source_label, view, stack):
-                    found.append((before + slack, crossed + 1, bounded or before_bounded,
-                                  route + (hop,)))
+                    origin = f"{source_name}/{source_label}"
+                    keep(found, origin, (start + slack, 1, bounded, (origin, hop)))
+                traced = chains(source_name, source_path, source_label, view, stack)
+                for origin, (before, crossed, before_bounded, route) in traced.items():
+                    keep(found, origin, (before + slack, crossed + 1, bounded or before_bounded,
+                                         route + (hop,)))
         stack.discard(key)
         memo[key] = found
         return found
 
     # Follow each unit output through top-level glue to the unit inputs it reaches
-    share = 2 * UNIT_IO_SHARE * CLOCK_PS
     direct = []
     chained = {}
     unconstrained = 0
@@ -768,18 +774,19 @@ def check_connections(out, figures):
                     crossing = 1
                     if capture is None or ports[load_path]["mapped"][load_port] is None:
                         continue
-                for before, crossed, bounded, route in traced:
+                for origin, (before, crossed, bounded, route) in traced.items():
                     # A path from a top-level input to a top-level output
                     # stays within one unit, whose own report times it
                     if crossed + crossing == 0:
                         continue
-                    key = route + (end,)
-                    entry = chained.setdefault(key, [None, None, False])
+                    entry = chained.setdefault((origin, end), [None, None, False, None])
                     entry[0 if view == "buffered" else 1] = \
                         before + capture - share * (crossed + crossing)
                     entry[2] = entry[2] or bounded
+                    if view == "buffered":
+                        entry[3] = route + (end,)
     results = direct + [(buffered, mapped, route, bounded)
-                        for route, (buffered, mapped, bounded) in chained.items()
+                        for buffered, mapped, bounded, route in chained.values()
                         if buffered is not None]
     if not direct:
         raise ValueError("no constrained connection between units was found")
