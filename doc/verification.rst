@@ -318,12 +318,11 @@ inputs of its unit is traced back through top-level glue and further
 feed-throughs to the registers or top-level input where its path starts. The
 worst chain from each start to each end is reported with its route and the sum
 of its port slacks less 1,280 ps per connection, and a chain that cannot be
-resolved fails the check.
-An input-to-output slack is exact for the inputs met in the 64 worst paths to an
-output and is conservatively taken as the slack of the 64th path for any further
-input, and top-level glue and wires are not timed. ``make synth-units-small
-SYNTH_FLAGS=--report-only`` times the netlists of an earlier run again without
-Yosys.
+resolved fails the check. An input-to-output slack is exact for the inputs met
+in the 64 worst paths to an output and is conservatively taken as the slack of
+the 64th path for any further input, and top-level glue and wires are not
+timed. ``make synth-units-small SYNTH_FLAGS=--report-only`` times the netlists
+of an earlier run again without Yosys.
 
 The layout flow runs unit by unit, because the whole block maps to about
 975,000 cells in the small build. One run is held to about 20,000 cells, so
