@@ -3,8 +3,12 @@
 package szp_exposure_pkg;
   import szp_pkg::*;
 
-  // Ledger widths
+  // Ledger widths. The exposure proof narrows the notional ledger through the macro.
+`ifdef SZP_LEDGER_NOTIONAL_W
+  localparam int unsigned LEDGER_NOTIONAL_W = `SZP_LEDGER_NOTIONAL_W;
+`else
   localparam int unsigned LEDGER_NOTIONAL_W = 104;
+`endif
   localparam int unsigned LEDGER_QTY_W = 66;
   localparam int unsigned NOTIONAL_LOW_W = LEDGER_NOTIONAL_W / 2;
   localparam int unsigned QTY_LOW_W = LEDGER_QTY_W / 2;
@@ -416,7 +420,7 @@ package szp_exposure_pkg;
   endfunction
 
   function automatic notional_t nwiden(input logic [NOTIONAL_W-1:0] value);
-    nwiden = {{(LEDGER_NOTIONAL_W - NOTIONAL_W) {1'b0}}, value};
+    nwiden = notional_t'(value);
   endfunction
 
 endpackage
