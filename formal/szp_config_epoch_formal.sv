@@ -31,11 +31,18 @@ module szp_config_epoch_formal
     // Instrument read of each order and the entry followed
     input logic [INSTRUMENT_INDEX_W-1:0] instrument_index,
     input logic [TABLE_SEL_W-1:0] track_table,
+`ifdef SHORT_STAGING_HOLD
+    input logic hold_extend,
+`endif
     input logic track_index
 );
   localparam int unsigned INSTRUMENT_READ_DELAY = 3;
   localparam int unsigned READ_LATENCY = 2;
+`ifdef SHORT_STAGING_HOLD
+  localparam int unsigned HOLD_END = COMMIT_DELAY + `SHORT_STAGING_HOLD;
+`else
   localparam int unsigned HOLD_END = COMMIT_DELAY + STAGING_HOLD;
+`endif
   localparam int unsigned SINCE_W = 7;
   localparam int unsigned STORED_W[4] = '{
       4 + 5 * NOTIONAL_W,
