@@ -37,11 +37,13 @@ PROOFS = [
 # Proofs too long for CI, run by make formal-long before each release. The
 # released and net notional at 16 cycles take about 25 and 12 minutes of one
 # core, against a few minutes at 15, so CI proves them to 15 cycles. The
-# 16-bit ledger runs reach the whole forwarding window at 22 cycles.
+# 16-bit ledger runs reach the whole forwarding window at 22 cycles, and the
+# free staging hold lets the epoch reads reach a write made after a commit.
 LONG_PROOFS = [
     ("exposure_release_narrow", "szp_exposure_narrow.sby", "release_16", 3600),
     ("exposure_order_narrow", "szp_exposure_narrow.sby", "order_16", 2400),
     ("exposure_net_narrow", "szp_exposure_narrow.sby", "net_16", 2400),
+    ("epoch_reads_hold", "szp_config_reads.sby", "hold_3", 3600),
     ("exposure_release", "szp_exposure.sby", "release", 2400),
     ("exposure_net", "szp_exposure.sby", "net", 1800),
 ]
