@@ -29,7 +29,11 @@ at 16 cycles took 1616 s and 710 s on a loaded machine, too long for CI, so
 release, with limits of 2400 s and 1800 s in ``LONG_PROOFS`` of
 ``run_formal.py``. Note that 15 cycles leave out the second active slot ahead
 of L for these two tasks (see Exposure forwarding below), while the
-reservation task keeps 16 in CI. A proof listed in ``KNOWN_ISSUES`` of
+reservation task keeps 16 in CI. ``make formal-long`` also runs the proofs
+that reach the whole forwarding window and the staging writes after a commit:
+the three exposure tasks with a 16-bit notional ledger to 22 cycles and the
+epoch reads with a free staging hold to 26 cycles (see Narrow ledger and
+Staging writes after a commit below). A proof listed in ``KNOWN_ISSUES`` of
 ``run_formal.py`` would be run and reported with its reason without failing the target, and none is listed. You
 can run single proofs with ``--only``, for example
 ``python3 formal/run_formal.py --build-dir build/formal --only epoch_stamp``.
@@ -79,6 +83,11 @@ Proofs
      - the same
      - ``smtbmc`` with bitwuzla, bounded to 15 cycles
      - 136 s and 130 s
+   * - ``exposure_order_narrow``, ``exposure_release_narrow``,
+       ``exposure_net_narrow``
+     - the same with a 16-bit notional ledger
+     - ``smtbmc`` with bitwuzla, bounded to 22 cycles (``make formal-long``)
+     - 1253 s, 2276 s and 996 s
    * - ``epoch_stamp``
      - ``szp_config``, two ``szp_framer`` and ``szp_issue`` with
        ``NUM_SESSIONS`` 2, ``NUM_ACCOUNTS`` 2, ``NUM_INSTRUMENTS`` 2
@@ -88,6 +97,10 @@ Proofs
      - the same, with the limit reads
      - ``smtbmc`` with bitwuzla, bounded to 20 cycles
      - 403 s
+   * - ``epoch_reads_hold``
+     - ``szp_config`` alone, with the free staging hold
+     - ``smtbmc`` with bitwuzla, bounded to 26 cycles (``make formal-long``)
+     - 1563 s
    * - ``egress_queue_3``
      - ``szp_egress_queue`` with ``DEPTH`` 3
      - ``smtbmc`` with yices, k-induction of depth 12, unbounded
@@ -108,6 +121,9 @@ Solver processes were seen at 15 to 30 percent of a core at that load, so the
 times are several times those of an idle machine, and they vary with it. That run passed all 15
 proofs in 1881 s, of which the released notional took 1616 s of its 1800 s
 limit. The target has not been timed on an idle two-core machine.
+The times of the narrow exposure proofs and of the epoch reads with the free
+staging hold are from single runs with ``sby``, three side by side at a load
+average of about 30.
 
 FIFO
 ~~~~
@@ -163,8 +179,7 @@ change and the execution lane's release at stage 8, and the accept at L. The
 fill multiplier is replaced by ``formal/szp_exposure_fill_free.sv``, which
 places price and quantity side by side with the multiplier's latency, so that
 any 96-bit fill notional can reach the ledger without a product in the
-solver. The ledger widths are fixed in ``szp_exposure_pkg`` and were not
-reduced.
+solver. These tasks keep the ledger widths of ``szp_exposure_pkg``.
 
 The harness keeps its own copy of each account's ledger, changed one record at
 a time in slot order, the execution report before the order of its slot. At L
@@ -209,12 +224,14 @@ It does not cover the whole forwarding window. A record at L in cycle T reads
 its rows at stage 4 in cycle T-6, takes the writes made at L from cycle T-7 to
 T-1 from the forwarding registers and sees the write made at L in cycle T-8
 through the write-back register and the RAM. A full window of active records
-ahead of it therefore needs T = 21, a bound of 22 cycles. A run of the
-reservation task to 22 cycles spent 27 s in cycle 13, 70 s in cycle 14 and over a minute in
-cycle 15, each at about a quarter of a core on the loaded machine, and the time
-per cycle kept growing, so a bound of 22 does not fit in ``make formal``. The
-forwarding from three to seven slots ahead and the path through the RAM are
-checked in simulation by ``szp_exposure_proof_chk`` only.
+ahead of it therefore needs T = 21, a bound of 22 cycles. At the full ledger
+width that bound is out of reach. Runs of the three tasks to 22 cycles with
+``bitwuzla``, side by side, were stopped after 24 minutes, when the
+reservation task had passed cycle 17 and was in cycle 18, the released
+notional had passed cycle 16 and the net notional cycle 17. Cycle 17 of the
+reservation task took 18 minutes against 3 minutes for cycle 16, so each
+cycle took several times the one before. The whole window is proven instead
+with a narrow ledger (see Narrow ledger below).
 
 The task ``order_half`` is a k-induction of depth 2 for the reservations
 alone, and it is not part of ``make formal`` because its induction step does
@@ -244,6 +261,58 @@ also tried as lemmas in the bounded run of the reservation task, where each
 cycle is checked with the invariants of the cycles before it. That was no
 faster (22 s in cycle 13 and over a minute in cycle 14), and it was dropped.
 The induction is therefore no result.
+
+Narrow ledger
+~~~~~~~~~~~~~
+
+The tasks ``order_16``, ``release_16`` and ``net_16`` of
+``formal/szp_exposure_narrow.sby`` build the exposure harness with the macro
+``SZP_LEDGER_NOTIONAL_W`` set to 16. The macro sets ``LEDGER_NOTIONAL_W`` in
+``szp_exposure_pkg`` and with it every notional field of the rows, views, sums
+and the harness ledger, while every other width stays the package's. The
+deltas and the fill notional still arrive with 96 bits, and ``nwiden`` keeps
+their low 16 bits. The properties are those of the full-width tasks, bounded
+to 22 cycles, so the record at L in cycle 21 has an active slot at every
+distance from one to seven ahead, in every accept combination, and a write
+through the write-back register and the RAM before its read. All three pass
+(see the table above).
+
+The result carries over to the 104-bit ledger because the proven fields are
+linear in the deltas, with coefficients that do not depend on the width:
+
+* Each proven field (reserved buy and sell, released buy and sell, net) is
+  written as one earlier value plus at most two deltas. The earlier value is a
+  RAM row, the write-back register or a forwarded write, picked by match,
+  active and accept bits. The deltas of the slot one ahead and of the record
+  itself are added, or subtracted as inverted bits with a carry-in, in a
+  carry-save sum and one final add, all exact modulo 2^W at any width W.
+* No select on that path depends on a notional value. The limit checks, flat
+  tests and verdicts feed only the gross, the positions ledger and the
+  verdicts, and the accept, the lanes' deltas and the release variants are
+  free in the harness. The width changes only the number of bit columns, the
+  chunks of the sign tests and the readback split, and these feed no proven
+  field.
+* A written value is therefore the sum of c\ :sub:`j` x\ :sub:`j` modulo
+  2^W over the deltas x\ :sub:`j` of the run, with integer coefficients set by
+  the control inputs alone, the same at 16 and at 104 bits. The serial ledger
+  gives coefficients of -1, 0 or 1. Because each write adds at most two deltas
+  to an earlier value, no coefficient exceeds 44 in magnitude within 22
+  cycles.
+* The proof at 16 bits covers the run with x\ :sub:`j` = 1 and every other
+  delta zero, so each coefficient equals the serial one modulo 2^16. Both
+  are below 2^15 in magnitude, so they are equal, and the written values match
+  the serial ledger at 104 bits in every run of 22 cycles.
+
+This argument is read from the RTL and is not proven. A change that lets a
+notional value steer a select of these fields, or that adds a term other than
+a stored value or a delta, needs it checked again.
+
+The narrow proof was shown to fail on a copy of the tree in which the order
+lane's view drops the write made at L while the record is at stage 3, seven
+slots ahead (``view_q[READ_STAGE] <= '0`` in ``szp_exposure_view``).
+``order_16`` fails in cycle 20, a counterexample 21 cycles deep, on the
+written reserved notional. Cycles up to 19 pass, so no bound below 21 cycles
+catches this fault.
 
 Epochs
 ~~~~~~
@@ -285,13 +354,9 @@ The bound does not reach a staging write that is started between a commit
 and its boundary. Such a write lands only from Tc+40, as the ``stamp`` task
 proves without a bound, so no read after it is within 20 cycles. A bound
 needs over 45 cycles to reach the reads just after such a write, and about 60
-to reach a read of the new version after the next commit, while the 20-cycle
-run already takes several minutes. The argument for that case is that the
-last read of a record of the old epoch comes at the latest at Tc+15
-(completion before Tc+8, slot by Tc+10, instrument read by Tc+13, data by
-Tc+15), well before Tc+40, and that the version written carries the tag after
-the last commit. The first part is not proven, and ``szp_epoch_proof_chk``
-checks the reads of that case in simulation.
+to reach a read of the new version after the next commit. The first of these
+is proven with a shorter hold (see Staging writes after a commit below), and
+``szp_epoch_proof_chk`` checks both in simulation.
 
 The task ``reads_induction`` is a k-induction of depth 2 with ``yices`` for
 the reads. Its invariants tie:
@@ -317,8 +382,83 @@ a state that cannot be reached, each closed by one of the invariants above,
 while the time to find one grew to about 9 minutes of processor time. The last
 run, with every invariant listed, was stopped after 30 minutes (14 minutes of
 processor time, at a load average of about 25) without an answer. The task is
-not part of ``make formal`` and is no result, so the reads remain bounded to
-20 cycles.
+not part of ``make formal`` and is no result.
+
+Staging writes after a commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two changes to the reads proof let a bounded run reach a staging write that
+is started between a commit and its boundary.
+
+The first replaces ``szp_config_epoch`` with
+``formal/szp_config_epoch_free_hold.sv``. The stand-in keeps the unit's commit
+delay and epoch counters, but its staging hold is high for the 10 cycles after
+a commit (``COMMIT_DELAY`` plus a ``SHORT_STAGING_HOLD`` of 3, less one) and
+free in every other cycle, driven by the harness input ``hold_extend``. The
+unit holds for the 39 cycles after a commit, which is one of the hold
+sequences the stand-in allows, and the hold drives nothing but the staging
+engine, so every run of the unit is also a run of the proof. The stamp
+assertions use the short hold, so they state that a write lands only from
+Tc+11. In the stand-in, a write started between a commit and its boundary
+lands from Tc+16. That is after the data of the last read of the old epoch
+(completion before Tc+8, slot by Tc+10, instrument read by Tc+13, data by
+Tc+15), so the proof has to show that such a write leaves the version of the
+old epoch alone while that epoch is still read.
+
+The second leaves out the framers and the issue stage.
+``formal/szp_config_reads_formal.sv`` builds ``szp_config`` alone and makes
+the reads itself, each at a free index:
+
+* a read of the account, session or global table carries the epoch in force
+  one or two cycles earlier,
+* a read of the instrument table carries the epoch in force four or five
+  cycles earlier,
+* a read comes only if the tables had finished their sweep in that earlier
+  cycle.
+
+These are the reads that the stamp task allows. It proves without a bound
+that a record carries the epoch in force at its completion and takes its slot
+one or two cycles later, and the instrument table is read three cycles after
+the slot. The four tables are read independently of one another and in any
+cycle, which covers more than the slots give. The entry followed and the
+properties are those of the reads task.
+
+Register writes are taken from the end of the sweep, so the first commit can
+come in about cycle 3, a write started before its boundary lands from about
+cycle 19, and a second commit right after that write has its boundary in
+about cycle 28. A bound of 36 cycles would reach the reads just after the
+write and most reads of the new version after the second boundary, but that
+bound did not finish:
+
+* ``hold_3_36`` of ``formal/szp_config_reads.sby`` passed cycle 24 and was
+  stopped in cycle 25 after 22 minutes. Cycles 23 and 24 took 4 and 5
+  minutes, and from there each cycle took about twice the one before.
+* ``reads_hold_3`` of ``formal/szp_config_epoch_hold.sby``, the same with the
+  framers and the issue stage, passed cycle 26 and was stopped in cycle 27
+  after 38 minutes, with cycles 24 to 26 taking 5, 10 and 10 minutes. Leaving
+  the framers out does not make the run shorter, so the time goes into the
+  tables, the staging engine and the epoch counters.
+
+``make formal-long`` runs ``hold_3`` (``epoch_reads_hold``), bounded to 26
+cycles, which passes in 1563 s with 7.5 minutes in its last cycle. That bound
+reaches a write started between a commit and its boundary and the reads of
+both epochs in the cycles after it. It does not reach a second commit after
+that write and the reads of the new version after its boundary, which
+``szp_epoch_proof_chk`` checks in simulation only.
+
+The task ``hold_3_pdr`` runs ``abc pdr`` on the same model, with the
+memories mapped to 18010 latches, for an unbounded proof. It proved two of
+its eleven assertions within 2 minutes, but not the others, the reads
+included, in 56 minutes, when it was stopped, so it is no result.
+
+With a ``SHORT_STAGING_HOLD`` of 0 (task ``hold_0``, writes from Tc+13), the
+proof also passes 24 cycles, in 1035 s. Within that bound a hold of 7 cycles
+after a commit is enough as well, so this run does not show the reads failing
+through a short hold. The harness was shown to fail on a copy of the tree in
+which the staging engine writes over the version it should keep
+(``target_version <= !current_select[0]`` in ``szp_config_stage``). The model
+of ``hold_3`` fails in cycle 22, a counterexample 23 cycles deep, on the data
+of a read.
 
 Egress queue
 ~~~~~~~~~~~~
@@ -484,25 +624,30 @@ part of the proof.
 Limits
 ------
 
-The exposure proof is bounded to 16 cycles, which reaches records at L with
-two active slots ahead in all four accept combinations, but not the forwarding
-from three to seven slots ahead or a row written to the RAM before the read. A
-bound of 22 cycles would reach those, and it does not fit in ``make formal``.
-The inductions of the reservations (``order_half``) and of the released and
-net notional do not finish. The longer distances are therefore checked in
-simulation by ``szp_exposure_proof_chk`` only. Because every run starts from
-reset, no reserved or released notional in the proof grows past the sum of a
-few 96-bit deltas, so the top bits of the 104-bit ledger are reached only by a
-negative net notional, and the wrap of the ledger is not reached. The gross,
-the positions ledger (the account and instrument pairs) and the verdicts are
-not proven, and the fill multiplier is replaced in the proof.
+At the full ledger width the exposure proof is bounded to 16 cycles, which
+reaches records at L with two active slots ahead in all four accept
+combinations. The whole forwarding window, seven slots ahead and a row written
+to the RAM before the read, is proven to 22 cycles with a 16-bit notional
+ledger only, and its carry-over to 104 bits rests on the linearity argument of
+Narrow ledger, read from the RTL and not proven. The bound is also a limit: a
+record whose forwarding goes wrong only after more than 22 cycles from reset
+is not covered, and the inductions of the reservations (``order_half``) and
+of the released and net notional do not finish. ``szp_exposure_proof_chk``
+checks every distance in simulation. At full width no reserved or released
+notional in the proof grows past the sum of a few 96-bit deltas, so the wrap
+of the 104-bit ledger is not reached, while the 16-bit proof does wrap. The
+gross, the positions ledger (the account and instrument pairs) and the
+verdicts are not proven, and the fill multiplier is replaced in the proof.
 
 The epoch stamp, the staging hold and the staging tag are proven unbounded,
-but the reads are bounded to 20 cycles. That reaches commits in every cycle of
-the first records' beats, the last beat included, and those records' reads,
-but not a staging write that is started between a commit and its boundary,
-which lands only after its hold, and the reads that follow it. The epoch
-registers are not written in either proof, and the tick check is replaced.
+but the reads are bounded. With the framers, 20 cycles reach commits in every
+cycle of the first records' beats, the last beat included, and those records'
+reads. A staging write that is started between a commit and its boundary, and
+the reads just after it, are reached only with the free staging hold and with
+the reads taken from the stamp proof's timing, to 26 cycles. No proof reaches
+a second commit after such a write and the reads of the new version after its
+boundary. The epoch registers are not written in any of these proofs, and the
+tick check is replaced.
 
 The egress queue is proven with ``DEPTH`` 3 only. The induction with
 ``DEPTH`` 6 did not finish within 15 minutes.
