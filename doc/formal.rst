@@ -593,6 +593,7 @@ with one planted fault:
        it
      - ``egress_cancel`` fails on "beat not from the head of the queue in
        order"
+
 The exposure proof was shown to fail on a copy of the tree in which the order
 lane's select of the slot two ahead at stage 8 takes the match bit of the slot
 three ahead (``ahead(stage_q[DELTA_STAGE].ord_match, 3)`` in the
