@@ -83,6 +83,7 @@ rtl/audit/szp_audit_fifo.sv
 rtl/audit/szp_audit.sv
 rtl/kill/szp_kill_verdict.sv
 rtl/kill/szp_order_summary.sv
+rtl/kill/szp_kill_copy.sv
 rtl/kill/szp_kill_sweep.sv
 rtl/kill/szp_kill.sv
 rtl/top/szp_gate.sv

@@ -94,8 +94,8 @@ module szp_kill
   logic                                             sweep_running;
   logic                                             done_armed;
 
-  logic                                             sweep_read;
-  logic [       ROW_W-1:0]                          sweep_row;
+  logic [       BANKS-1:0]                          sweep_read;
+  logic [       BANKS-1:0][              ROW_W-1:0] sweep_row;
   logic [       BANKS-1:0][ROW_HANDLES*ENTRY_W-1:0] sweep_order;
   logic [       BANKS-1:0][        ROW_HANDLES-1:0] sweep_exec;
   logic [       BANKS-1:0][        ROW_HANDLES-1:0] sweep_answer;

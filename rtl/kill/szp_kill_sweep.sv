@@ -24,9 +24,9 @@ module szp_kill_sweep
     input  logic                                             target_account_valid,
     input  logic [   ACCOUNT_W-1:0]                          target_account,
     output logic                                             running,
-    // Summary read port
-    output logic                                             sweep_read,
-    output logic [       ROW_W-1:0]                          sweep_row,
+    // Summary read port, one register copy per bank
+    output logic [       BANKS-1:0]                          sweep_read,
+    output logic [       BANKS-1:0][           ROW_W-1:0]    sweep_row,
     input  logic [       BANKS-1:0][ROW_HANDLES*ENTRY_W-1:0] sweep_order,
     input  logic [       BANKS-1:0][        ROW_HANDLES-1:0] sweep_exec,
     input  logic [       BANKS-1:0][        ROW_HANDLES-1:0] sweep_answer,
@@ -47,6 +47,7 @@ module szp_kill_sweep
   localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_DEPTH + 1);
   localparam logic [VISIT_W-1:0] END_ROW = VISIT_W'(ROWS);
   localparam int unsigned REREAD_LEVEL = 2;
+  localparam bit START_AHEAD = ROWS > 1;
 
   typedef struct packed {
     logic toggle;
@@ -76,7 +77,7 @@ module szp_kill_sweep
   logic      [   ACCOUNT_W-1:0]               account_q;
   logic      [NUM_SESSIONS-1:0]               can_match;
 
-  // Row read and its arrival one cycle later
+  // Row asked for, its read one cycle later and its arrival one cycle after that
   logic      [NUM_SESSIONS-1:0]               want_visit;
   logic      [NUM_SESSIONS-1:0]               want_reread;
   logic      [NUM_SESSIONS-1:0]               want_urgent;
@@ -92,6 +93,14 @@ module szp_kill_sweep
   logic      [NUM_SESSIONS-1:0][   ROW_W-1:0] want_row;
   logic                                       chosen_valid;
   logic      [NUM_SESSIONS-1:0]               visit_grant;
+  logic                                       ask_valid;
+  logic      [       ROW_W-1:0]               ask_row;
+  logic                                       issue_valid;
+  logic      [       ROW_W-1:0]               issue_row;
+  logic      [NUM_SESSIONS-1:0]               issue_visit;
+  logic      [       BANKS-1:0]               copy_valid;
+  logic                                       latest_valid;
+  logic      [       ROW_W-1:0]               latest_row;
   logic                                       arrive_valid;
   logic      [       ROW_W-1:0]               arrive_row;
   logic      [NUM_SESSIONS-1:0]               arrive_visit;
@@ -226,26 +235,67 @@ module szp_kill_sweep
   end
 
   assign chosen_valid = (want_first | want_reread) != '0;
-  assign sweep_read = start || chosen_valid;
-  assign sweep_row = start ? '0 : chosen_row;
+
+  // Ask for row 1 in the cycle of the start, whose own read of row 0 needs no request
+  assign ask_valid = start ? START_AHEAD : chosen_valid;
+  assign ask_row = start ? ROW_W'(START_AHEAD) : chosen_row;
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_grant
     assign visit_grant[s] = !start && want_visit[s] && want_row[s] == chosen_row;
+  end
+
+  // Register the read in one copy per bank, each driving only its own bank's tiles. A start
+  // finds no read in flight, so every copy then holds row 0.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_copy
+    logic [ROW_W:0] copy_q;
+
+    szp_kill_copy #(
+        .WIDTH(ROW_W + 1)
+    ) u_copy (
+        .clk(clk),
+        .rst(rst),
+        .d  ({ask_valid, ask_valid ? ask_row : ROW_W'(0)}),
+        .q  (copy_q)
+    );
+
+    assign copy_valid[bank] = copy_q[ROW_W];
+    assign sweep_row[bank]  = copy_q[ROW_W-1:0];
+    assign sweep_read[bank] = start || copy_valid[bank];
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       phase <= 1'b0;
       turn <= '0;
+      issue_valid <= 1'b0;
+      issue_row <= '0;
+      issue_visit <= '0;
       arrive_valid <= 1'b0;
       arrive_row <= '0;
       arrive_visit <= '0;
     end else begin
       phase <= !phase;
       if (phase && turn_found && !start) turn <= turn_next;
-      arrive_valid <= sweep_read;
-      arrive_row <= sweep_row;
-      arrive_visit <= start ? can_match : visit_grant;
+      issue_valid <= ask_valid;
+      issue_row <= ask_row;
+      issue_visit <= start ? (can_match & {NUM_SESSIONS{START_AHEAD}}) : visit_grant;
+      arrive_valid <= start || issue_valid;
+      arrive_row <= start ? '0 : issue_row;
+      arrive_visit <= start ? can_match : issue_visit;
+    end
+  end
+
+  // Latest row known to reach the stored row, from the read in flight, the arrival or the store
+  always_comb begin
+    if (issue_valid) begin
+      latest_valid = 1'b1;
+      latest_row   = issue_row;
+    end else if (arrive_valid) begin
+      latest_valid = 1'b1;
+      latest_row   = arrive_row;
+    end else begin
+      latest_valid = stored_valid;
+      latest_row   = stored_row;
     end
   end
 
@@ -269,10 +319,12 @@ module szp_kill_sweep
     assign stored_here[s] = stored_valid && stored_row == held_row[s];
     assign arriving_here[s] = arrive_valid && arrive_row == held_row[s];
 
-    // Ask for the next row, or for the held row again once another row has replaced it
+    // Ask for the next row, or for the held row again once another row is on its way to replace
+    // it. A row asked for now is read in the next cycle.
     assign want_visit[s] = active[s] && !holding[s] && visit[s] != END_ROW;
-    assign finished[s] = visit[s] == END_ROW && !holding[s] && !arrive_visit[s];
-    assign want_reread[s] = holding[s] && !stored_here[s] && !arriving_here[s] && !buffer_full[s];
+    assign finished[s] = visit[s] == END_ROW && !holding[s] && !issue_visit[s] && !arrive_visit[s];
+    assign want_reread[s] = holding[s] && !(latest_valid && latest_row == held_row[s])
+        && !buffer_full[s];
     assign want_urgent[s] = want_reread[s] && buffer_count <= BUFFER_COUNT_W'(REREAD_LEVEL);
     assign want_row[s] = holding[s] ? held_row[s] : visit[s][ROW_W-1:0];
 
@@ -349,10 +401,11 @@ module szp_kill_sweep
     end
 
     // Take a first visit when nothing of the held row is left after this cycle. Otherwise the
-    // row was read ahead of the held one and is read again later.
+    // row was read ahead of the held one and is read again later. Up to two visits are in
+    // flight, so a visit that arrives after the one before it was dropped is dropped too.
     assign drained[s] = !holding[s] || (extract[s] && remaining == '0);
-    assign accept[s]  = arrive_visit[s] && drained[s];
-    assign squash[s]  = arrive_visit[s] && !drained[s];
+    assign accept[s]  = arrive_visit[s] && drained[s] && VISIT_W'(arrive_row) < visit[s];
+    assign squash[s]  = arrive_visit[s] && !accept[s];
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -372,12 +425,12 @@ module szp_kill_sweep
         visit[s]  <= '0;
       end else if (start) begin
         active[s] <= can_match[s];
-        visit[s]  <= can_match[s] ? VISIT_W'(1) : '0;
+        visit[s]  <= can_match[s] ? VISIT_W'(START_AHEAD ? 2 : 1) : '0;
       end else begin
         if (finished[s]) begin
           active[s] <= 1'b0;
         end
-        if (squash[s]) begin
+        if (squash[s] && VISIT_W'(arrive_row) < visit[s]) begin
           visit[s] <= VISIT_W'(arrive_row);
         end else if (visit_grant[s]) begin
           visit[s] <= visit[s] + 1'b1;
@@ -387,7 +440,7 @@ module szp_kill_sweep
   end
 
   assign sweeping = active & ~finished;
-  assign running  = (sweeping != '0) || arrive_valid;
+  assign running  = (sweeping != '0) || issue_valid || arrive_valid;
 
   // Keep a session marked from its first match until its own sweep ends, so that the hold of
   // its s_ord does not lapse while its buffer is empty between two rows.

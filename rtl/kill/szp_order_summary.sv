@@ -29,9 +29,9 @@ module szp_order_summary
     // Refused cancel of a live order, one cycle after L
     input  logic                                          refuse_valid,
     input  logic [ HANDLE_W-1:0]                          refuse_handle,
-    // Sweep read, data one cycle later
-    input  logic                                          sweep_read,
-    input  logic [    ROW_W-1:0]                          sweep_row,
+    // Sweep read from a register copy per bank, data one cycle later
+    input  logic [    BANKS-1:0]                          sweep_read,
+    input  logic [    BANKS-1:0][              ROW_W-1:0] sweep_row,
     output logic [    BANKS-1:0][ROW_HANDLES*ENTRY_W-1:0] sweep_order,
     output logic [    BANKS-1:0][        ROW_HANDLES-1:0] sweep_exec,
     output logic [    BANKS-1:0][        ROW_HANDLES-1:0] sweep_answer,
@@ -187,7 +187,7 @@ module szp_order_summary
     answer_last.bank <= answer_op.bank;
     answer_last.row <= answer_op.row;
     answer_last_data <= answer_new;
-    sweep_row_q <= sweep_row;
+    sweep_row_q <= sweep_row[0];
   end
 
   // Merge the row with the write of the cycle before, which the read could not see
@@ -262,8 +262,8 @@ module szp_order_summary
         .rd_en_a  (order_lane_place.valid && order_lane_place.bank == BANK_W'(bank)),
         .rd_addr_a(order_lane_place.row),
         .rd_data_a(order_read[bank]),
-        .rd_en_b  (sweep_read),
-        .rd_addr_b(sweep_row),
+        .rd_en_b  (sweep_read[bank]),
+        .rd_addr_b(sweep_row[bank]),
         .rd_data_b(sweep_order[bank]),
         .wr_en    (order_write),
         .wr_addr  (init_write ? init_row : order_op.row),
@@ -279,8 +279,8 @@ module szp_order_summary
         .rd_en_a  (exec_place.valid && exec_place.bank == BANK_W'(bank)),
         .rd_addr_a(exec_place.row),
         .rd_data_a(exec_read[bank]),
-        .rd_en_b  (sweep_read),
-        .rd_addr_b(sweep_row),
+        .rd_en_b  (sweep_read[bank]),
+        .rd_addr_b(sweep_row[bank]),
         .rd_data_b(sweep_exec[bank]),
         .wr_en    (exec_write),
         .wr_addr  (init_write ? init_row : exec_op.row),
@@ -296,8 +296,8 @@ module szp_order_summary
         .rd_en_a  (answer_place.valid && answer_place.bank == BANK_W'(bank)),
         .rd_addr_a(answer_place.row),
         .rd_data_a(answer_read[bank]),
-        .rd_en_b  (sweep_read),
-        .rd_addr_b(sweep_row),
+        .rd_en_b  (sweep_read[bank]),
+        .rd_addr_b(sweep_row[bank]),
         .rd_data_b(answer_sweep_read[bank]),
         .wr_en    (answer_write),
         .wr_addr  (init_write ? init_row : answer_op.row),

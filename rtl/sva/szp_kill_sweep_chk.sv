@@ -6,12 +6,15 @@ module szp_kill_sweep_chk
     parameter int unsigned NUM_SESSIONS = 4,
     parameter int unsigned ROWS = 128,
     parameter int unsigned STEP_HANDLES = 512,
-    parameter int unsigned VISIT_W = 8
+    parameter int unsigned VISIT_W = 8,
+    parameter int unsigned BANKS = 16
 ) (
     input logic                                      clk,
     input logic                                      rst,
     input logic                                      start,
     input logic                                      running,
+    input logic [       BANKS-1:0]                   sweep_read,
+    input logic [       BANKS-1:0][     VISIT_W-2:0] sweep_row,
     input logic [NUM_SESSIONS-1:0]                   extract,
     input logic [NUM_SESSIONS-1:0][    HANDLE_W-1:0] extract_handle,
     input logic [NUM_SESSIONS-1:0]                   accept,
@@ -68,6 +71,16 @@ module szp_kill_sweep_chk
       if (extract[s]) last_handle[s] <= extract_handle[s];
     end
   end
+
+  // Check that every bank's copy carries the same read, and that a start reads row 0
+  for (genvar bank = 1; bank < BANKS; bank++) begin : g_copy
+    assert property (@(posedge clk) disable iff (rst)
+        sweep_read[bank] == sweep_read[0] && sweep_row[bank] == sweep_row[0])
+    else $error("szp_kill_sweep_chk: bank %0d reads another row than bank 0", bank);
+  end
+
+  assert property (@(posedge clk) disable iff (rst) start |-> sweep_row[0] == '0)
+  else $error("szp_kill_sweep_chk: the sweep starts on row %0d", sweep_row[0]);
 
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
     // Check the handle order within a sweep
@@ -130,12 +143,15 @@ bind szp_kill_sweep szp_kill_sweep_chk #(
     .NUM_SESSIONS(NUM_SESSIONS),
     .ROWS        (ROWS),
     .STEP_HANDLES(STEP_HANDLES),
-    .VISIT_W     (VISIT_W)
+    .VISIT_W     (VISIT_W),
+    .BANKS       (BANKS)
 ) u_kill_sweep_chk (
     .clk           (clk),
     .rst           (rst),
     .start         (start),
     .running       (running),
+    .sweep_read    (sweep_read),
+    .sweep_row     (sweep_row),
     .extract       (extract),
     .extract_handle(extract_handle),
     .accept        (accept),

@@ -16,6 +16,7 @@ rtl/common/szp_ram_1rw.sv
 rtl/sva/szp_common_bind.sv
 rtl/kill/szp_kill_verdict.sv
 rtl/kill/szp_order_summary.sv
+rtl/kill/szp_kill_copy.sv
 rtl/kill/szp_kill_sweep.sv
 rtl/kill/szp_kill.sv
 rtl/sva/szp_kill_chk.sv

@@ -638,7 +638,7 @@ module tb_szp_kill
       idle_inputs();
       cycle_body();
       take_offers();
-      if (u_kill.sweep_read && first_read < 0) first_read = cycle;
+      if (u_kill.sweep_read[0] && first_read < 0) first_read = cycle;
       if (u_kill.sweep_running) sweep_cycles++;
       step();
       if (cycle - start > 20_000) break;
@@ -1824,7 +1824,7 @@ module tb_szp_kill
             end
             take_offers();
             #0;
-            if (u_kill.sweep_read && int'(u_kill.sweep_row) == block && seen_read < 0) seen_read = cycle;
+            if (u_kill.sweep_read[0] && int'(u_kill.sweep_row[0]) == block && seen_read < 0) seen_read = cycle;
             if (cycle == read + 2 && waiting[0] && kind != 2) begin
               $display("ERROR %s: session 0 waiting at r+2", what);
               errors++;
