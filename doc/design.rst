@@ -1137,8 +1137,14 @@ buffer while that register holds the session's row. A buffer entry carries the
 handle, generation and account of the order. The lowest match is found in two
 levels, the bank and then the column within it.
 
-The summary has one sweep read port, and a session asks for a row in three
-cases:
+The summary has one sweep read port. The sweep chooses a row one cycle before
+it reads it and registers the choice in one copy per bank, and each copy drives
+the read address and read enable of its own bank's tiles only (12 tiles in the
+large build and 14 in the small build). A sweep starts only when no read is in
+flight, so in the start cycle every copy holds row 0, the start raises the read
+enable of block 0 and the sweep asks for row 1. A session asks for a row in
+three cases, where the row on its way is the row of the read in flight, else the
+row arriving, else the row in the shared register:
 
 .. list-table::
    :header-rows: 1
@@ -1150,10 +1156,10 @@ cases:
      - The session holds no matches and has rows left
      - First
    * - Held row again, buffer low
-     - The shared register holds another row and the buffer has two entries or fewer
+     - The row on its way is another row and the buffer has two entries or fewer
      - First
    * - Held row again
-     - The shared register holds another row and the buffer is not full
+     - The row on its way is another row and the buffer is not full
      - Only when no first-priority request is present
 
 Among first-priority requests the lowest row is read in every other cycle,
@@ -1164,21 +1170,24 @@ of the next session in turn that has a first-priority request is read. With
 four sessions at four different rows, lowest first alone would leave the
 sessions between the lowest and the highest without a read until the lowest
 caught up, and their buffers would run dry. A session asks for its
-next row while the previous one is still on its way, and if that row arrives
-while the session still holds matches, the session drops it and asks again.
+next row while the two before it are still on their way, and if they arrive
+while the session still holds matches, the session drops them and asks again.
+A row that arrives after the session dropped an earlier one is dropped as well,
+so the session takes its rows in order.
 
 The bound on the cycle of a session's last block follows from counting reads
 rather than from the arbitration. A session that asks for a row always gets a
-read in that cycle, of its own row or of another session's, and every read
-serves at least one session. A session reads at most one block per visit, one
-more for each row whose next visit it had to drop, and two for each of its
+read in the next cycle, of its own row or of another session's, and every read
+serves at least one session. A session reads at most one block per visit, two
+more for each row whose next visits it had to drop, and two for each of its
 matches (the read again that fetches the match, and one that finds the row no
-longer live). Its own cycles without a read are the cycle after each read of
-its held row, one per match moved into its buffer and the cycles its buffer
-stays full. The sum of these gives the terms in *B*, *N* and *n*\ :sub:`s`, and
-the full buffer gives the pacing term. ``szp_kill_sweep_chk`` checks the sum at
-the end of each session's sweep, with the cycles the session actually spent on
-a full buffer in place of the pacing term. It also checks that a session
+longer live). Its own cycles without a request are the two cycles after each
+request for its held row, one per match moved into its buffer and the cycles
+its buffer stays full. The sum of these gives the terms in *B*, *N* and
+*n*\ :sub:`s`, and the full buffer gives the pacing term.
+``szp_kill_sweep_chk`` checks the sum at the end of each session's sweep, with
+the cycles the session actually spent on a full buffer in place of the pacing
+term. It also checks that a session
 takes row *k* from a read made no earlier than *k* cycles after the start, and
 exactly then while no session has found a match.
 
@@ -1611,7 +1620,10 @@ Read address timing
 ~~~~~~~~~~~~~~~~~~~
 
 The read address is not copied into registers as the write address is,
-because the largest readers form it in the cycle of the read. The order table
+because the largest readers form it in the cycle of the read. The kill unit's
+sweep is the exception. It chooses its row a cycle ahead, and each bank's tiles
+take the row from a register copy of their own (see Kill and mass cancel),
+so the sweep's address is not the unit's largest. The order table
 picks its order lane's index at stage 3 from the COID handle that the lookup
 returns, the lookup hashes each lane's key into its rows, and a limit table
 chooses between the pipeline's index and the staging engine's. These readers
@@ -1691,9 +1703,9 @@ a few buffer delays to spare.
      - 14
      - 90 ps
    * - ``szp_kill``
-     - Ownership summary, one lane or the sweep, 16 banks
-     - 192
-     - 350 ps
+     - Ownership summary, order lane, order half of 16 banks
+     - 160
+     - 320 ps
      - 224 of ``fakeregfile_32x46``
      - 250 ps
    * - ``szp_rate``
@@ -1768,9 +1780,9 @@ pins depends on the logic that forms the address.
      - 911.7 ps
      - 350 ps
      - missed by 390 ps on the address, which misses the clock too
-   * - ``szp_kill``, small, earlier tree
-     - 976.4 ps
-     - 1,141.2 ps
+   * - ``szp_kill``, small
+     - 1,698.1 ps
+     - 1,326.2 ps
      - 250 ps
      - met
    * - ``szp_static``, large, earlier tree
