@@ -401,11 +401,10 @@ module szp_kill_sweep
     end
 
     // Take a first visit when nothing of the held row is left after this cycle. Otherwise the
-    // row was read ahead of the held one and is read again later. Up to two visits are in
-    // flight, so a visit that arrives after the one before it was dropped is dropped too.
+    // row was read ahead of the held one and is read again later.
     assign drained[s] = !holding[s] || (extract[s] && remaining == '0);
-    assign accept[s]  = arrive_visit[s] && drained[s] && VISIT_W'(arrive_row) < visit[s];
-    assign squash[s]  = arrive_visit[s] && !accept[s];
+    assign accept[s]  = arrive_visit[s] && drained[s];
+    assign squash[s]  = arrive_visit[s] && !drained[s];
 
     always_ff @(posedge clk) begin
       if (rst) begin
@@ -430,6 +429,7 @@ module szp_kill_sweep
         if (finished[s]) begin
           active[s] <= 1'b0;
         end
+        // Keep the walk at the first of two dropped visits, whose second arrives a cycle later
         if (squash[s] && VISIT_W'(arrive_row) < visit[s]) begin
           visit[s] <= VISIT_W'(arrive_row);
         end else if (visit_grant[s]) begin

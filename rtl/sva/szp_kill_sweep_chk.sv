@@ -82,7 +82,25 @@ module szp_kill_sweep_chk
   assert property (@(posedge clk) disable iff (rst) start |-> sweep_row[0] == '0)
   else $error("szp_kill_sweep_chk: the sweep starts on row %0d", sweep_row[0]);
 
+  logic [NUM_SESSIONS-1:0][VISIT_W-1:0] next_row;
+
+  // Track the next row each session must take
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SESSIONS; s++) begin
+      if (rst || start) next_row[s] <= '0;
+      else if (accept[s]) next_row[s] <= VISIT_W'(arrive_row) + 1'b1;
+    end
+  end
+
   for (genvar s = 0; s < NUM_SESSIONS; s++) begin : g_session
+    // Check that a session takes every row once and in order, also when visits in flight are
+    // dropped
+    assert property (@(posedge clk) disable iff (rst)
+        accept[s] |-> VISIT_W'(arrive_row) == next_row[s])
+    else
+      $error("szp_kill_sweep_chk: session %0d took row %0d when row %0d was due", s, arrive_row,
+             next_row[s]);
+
     // Check the handle order within a sweep
     assert property (@(posedge clk) disable iff (rst)
         extract[s] && seen[s] |-> extract_handle[s] > last_handle[s])
