@@ -1775,11 +1775,11 @@ pins depends on the logic that forms the address.
      - 171.4 ps
      - 290 ps
      - missed by 110 ps on the address and 120 ps on the enable
-   * - ``szp_kill``, large, before the last ``s_exe`` hold change
-     - -38.9 ps
-     - 911.7 ps
-     - 350 ps
-     - missed by 390 ps on the address, which misses the clock too
+   * - ``szp_kill``, large, earlier tree
+     - 1,696.8 ps
+     - 1,112.3 ps
+     - 320 ps
+     - met
    * - ``szp_kill``, small
      - 1,698.1 ps
      - 1,326.2 ps
@@ -1806,9 +1806,9 @@ pins depends on the logic that forms the address.
      - 50 ps
      - met
 
-The large configuration, exposure and kill units miss their margin, and so
-does the small lookup. In the large kill unit the sweep's row address starts
-at the bits of the row that a session holds and fails the clock by itself.
+The large configuration and exposure units miss their margin, and so does the
+small lookup. In the kill unit the worst read address is the order lane's,
+which comes from the handle at L.
 The exposure ledger takes its position address and read enable straight from
 registers, so they could be copied for groups of tiles as the write address
 is. The lookup and the limit tables form theirs in the cycle of the read.
