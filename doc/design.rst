@@ -1782,7 +1782,7 @@ pins depends on the logic that forms the address.
      - met
    * - ``szp_kill``, small
      - 1,698.1 ps
-     - 1,326.2 ps
+     - 1,410.4 ps
      - 250 ps
      - met
    * - ``szp_static``, large, earlier tree

@@ -234,4 +234,4 @@ case yet.
      - In the large build the sweep's held row bits reached the summary's sweep read and the read address of its 192 tiles in one cycle, so ``szp_kill`` missed the clock by 63.8 ps with 749 failing endpoints after buffering, and its read address had -38.9 ps against the 350 ps that the wires across the tiles need.
      - major
      - The sweep chooses each row a cycle before it reads it and registers the row in one copy per bank, which drives only that bank's 12 tiles (14 in the small build). A start finds no read in flight, so the read of block 0 still comes at Tk+23 and every read keeps its cycle and the records it sees.
-     - ``kill_unit_*`` (the sweep checker compares every copy with the first, checks that a start reads row 0 and that each session takes its rows in order), the kill tests of both builds, ``make synth-unit-small UNIT=szp_kill`` (+347.1 ps, read address +1,698.1 ps), ``make synth-unit-large UNIT=szp_kill`` on an earlier tree of the fix (+341.6 ps with no failing endpoint, read address +1,696.8 ps against 320 ps)
+     - ``kill_unit_*`` (the sweep checker compares every copy with the first, checks that a start reads row 0 and that each session takes its rows in order), the kill tests of both builds, ``make synth-unit-small UNIT=szp_kill`` (+440.1 ps with no failing endpoint, read address +1,698.1 ps against 250 ps), ``make synth-unit-large UNIT=szp_kill`` on an earlier tree of the fix (+341.6 ps with no failing endpoint, read address +1,696.8 ps against 320 ps)
