@@ -265,6 +265,8 @@ module szp_lookup_tb
   pair_t park_recent[$];
   pair_t park_sweep[$];
   bit park_freed[pair_t];
+  longint pair_freed_at[pair_t];
+  int unsigned rows_refusals;
   bit park_row_used[int unsigned];
   int unsigned park_target;
   int unsigned park_frees;
@@ -856,8 +858,8 @@ module szp_lookup_tb
       end
       if (lookup.ord_reason[combination] == REASON_CAPACITY_POSITIONS
           && ring[at].exp_reason[combination] == REASON_NONE && scenario == "park"
-          && pair_refusal_allowed()) begin
-        // The specification lets a new entry be refused while removals wait
+          && pair_refusal_allowed({ring[at].account, ring[at].instrument}, cycle + 1)) begin
+        // The specification lets a new entry be refused while removals wait or its rows are full
         ring[at].exp_reason[combination] = REASON_CAPACITY_POSITIONS;
         allowed_capacity_positions++;
       end
@@ -874,7 +876,7 @@ module szp_lookup_tb
     end
     ring[at].seen_exe_full = lookup.exe_position_full;
     if (lookup.exe_position_full && !ring[at].exp_exe_full && scenario == "park"
-        && pair_refusal_allowed()) begin
+        && pair_refusal_allowed({ring[at].exe_account, ring[at].exe_instrument}, cycle + 1)) begin
       ring[at].exp_exe_full = 1;
       allowed_exe_full++;
     end
@@ -1086,6 +1088,7 @@ module szp_lookup_tb
       if (!dropped) begin
         index_owner.delete(pair_model[exe_pair]);
         pair_model.delete(exe_pair);
+        pair_freed_at[exe_pair] = cycle;
       end
     end
 
@@ -1280,6 +1283,7 @@ module szp_lookup_tb
   task automatic clear_model();
     coid_model.delete();
     pair_model.delete();
+    pair_freed_at.delete();
     index_owner.delete();
     instr_model.delete();
     order_live.delete();
@@ -2036,8 +2040,29 @@ module szp_lookup_tb
   // in the order lane's buckets and 1 in the execution lane's (every fourth bucket), whatever
   // the table's choice, so the two inserts of a slot never need one RAM.
 
-  function automatic bit pair_refusal_allowed();
-    return pair_frees_since_quiet >= 5;
+  // A refusal of a new entry is allowed while removals wait, or when eight or more entries in use
+  // share a row with the pair. An entry counts as in use up to three cycles after its free.
+  function automatic bit pair_refusal_allowed(pair_t pair, longint ledger_cycle);
+    int unsigned sharing;
+    bit [95:0] key;
+    if (pair_frees_since_quiet >= 5) return 1;
+    key = {48'd0, pair};
+    sharing = 0;
+    foreach (pair_model[held]) begin
+      if (held != pair && shares_row({48'd0, held}, key)) sharing++;
+    end
+    foreach (pair_freed_at[gone]) begin
+      if (gone != pair && !pair_model.exists(gone) && pair_freed_at[gone] + 3 >= ledger_cycle &&
+          shares_row({48'd0, gone}, key))
+        sharing++;
+    end
+    if (sharing >= 8) rows_refusals++;
+    return sharing >= 8;
+  endfunction
+
+  function automatic bit shares_row(bit [95:0] first, bit [95:0] second);
+    return spec_row(first, 0, HANDLE_ROWS) == spec_row(second, 0, HANDLE_ROWS) ||
+        spec_row(first, 1, HANDLE_ROWS) == spec_row(second, 1, HANDLE_ROWS);
   endfunction
 
   function automatic int unsigned park_row(pair_t pair);
@@ -2324,6 +2349,7 @@ module szp_lookup_tb
              park_inserts, park_frees, park_stale_lookups, pair_parks, pair_parked_peak);
     $display("park: budget peak %0d, %0d plans held off the slot RAMs, %0d refusals and %0d full reports allowed",
              pair_load_peak, pair_budget_denials, allowed_capacity_positions, allowed_exe_full);
+    $display("park: %0d refusals allowed by eight entries sharing a row", rows_refusals);
     if (park_frees < run_cycles / 4) error("park: fewer frees than one in four cycles");
     if (park_pinned && pair_parked_peak < 5) error("park: the removal queue did not fill past four");
     if (park_pinned && pair_budget_denials == 0) error("park: no new entry was held off the slot RAMs");
