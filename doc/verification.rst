@@ -280,9 +280,11 @@ of four sessions. They share one full way-1 bucket, and each live pair has a
 way-0 bucket of its own whose other three positions hold fillers, so every
 insert and every free meets position 0 (order lane) or position 1 (execution
 lane) of way 0 whatever the table's choice. It allows a
-``CAPACITY_POSITIONS`` verdict or a full report beyond the count rule only
-under the waiting-removals rule of the specification, which is true for most
-of that run, so the check of those outcomes is weak there. Its main checks are
+``CAPACITY_POSITIONS`` verdict or a full report beyond the count rule under
+the waiting-removals rule of the specification, which is true for most of that
+run, so the check of those outcomes is weak there, and when eight or more
+entries in use share a row with the pair, counting an entry as in use up to
+three cycles after its free. Its main checks are
 the lookups: every pair freed during the run is looked up again, some of them
 within a few slots, and every freed and held pair is looked up after the run.
 ``lookup_spread_small`` runs the same traffic with the earlier keys, one way-0
@@ -297,6 +299,133 @@ then deleted and inserted again in turn for 48 rounds, so that every insert
 starts a chain through the other 11, while orders name the 12 back to back.
 The model expects every order on an instrument that the table holds to find
 it. The test hits ``c_lookup_during_eviction`` 17 times.
+
+Specification audit
+-------------------
+
+Each feature of the interface specification is listed below with the
+top-level tests that exercise and check it. A name without a build is a
+small-build test, and most of them have a large form with the suffix
+``_large`` in ``dv/tests.list``. Four checks run in every top-level test and
+are not repeated in the table: the latency of every decision, the fields of
+every decision and audit record against the model, the ledger, order state
+and counter readback at the end, and the three invariants below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature
+     - Tests
+   * - Reset and the initialization sweep: no transfer, valid or ``irq`` in
+       reset, no transfer before ``INIT_CYCLES``, a transfer offered in
+       cycle 0 taken in cycle ``INIT_CYCLES`` on every port
+     - every test (no transfer and no valid, from the second edge of reset),
+       ``reset_registers`` (every edge of reset, the first transfer on every
+       port, a reset alone, in mid-traffic, during the initialization sweep
+       and for one cycle), ``reset_mid_traffic``, ``kill_reset``
+   * - Reset values of every register, reads after writes of every
+       read-write register, a read and a write accepted together
+     - ``reset_registers``, ``register_access``, ``register_refusals``
+   * - Refused accesses (strobe, undefined address, read-only register, busy
+       engine, unlisted command, epoch write after the first record,
+       ``COMMIT`` with 16 commit records waiting, kill account out of range,
+       release while busy, ninth waiting account kill)
+     - ``register_access``, ``register_refusals``, ``epoch_wrap``,
+       ``kill_release``, ``kill_account_burst``
+   * - Framing checks and reasons 1 to 6, the spacing and short-record holds,
+       sequence numbers
+     - ``framing_errors``, ``order_rules``
+   * - Slot rule, serialization order and the latency of 20 cycles
+     - every test, ``throughput_20k``, ``random_mix_four_sessions``,
+       ``same_slot_fill_limits``
+   * - Reasons 7 and 11 to 17
+     - ``order_rules``, ``duplicate_coid``
+   * - Reasons 8, 9, 26 and 27, token arithmetic, a change of setting, burst 0
+     - ``rate_limits``, ``rate_four_sessions``, ``rate_commit_gate``
+   * - Token-bucket refill across the tick wrap
+     - ``rate_refill_wrap``
+   * - Reason 10 and the kill boundary
+     - ``kill_boundary``, ``kill_commit``, ``kill_global``, ``kill_account``
+   * - Reasons 18 to 25, the tick by its inverse, the collar, the 96-bit
+       notional, stale and missing reference prices
+     - ``static_rejects``, ``reference_prices``
+   * - Reasons 28 to 34, risk-reducing orders, lowered limits
+     - ``exposure_rejects``, ``lowered_limits``, ``same_slot_fill_limits``
+   * - Reason 35
+     - ``table_capacity``, ``fill_after_cancel``
+   * - Reason 36
+     - ``coid_capacity``, ``coid_collide``, ``coid_stash``
+   * - Reason 37 and the fill's anomaly bit 6
+     - ``positions_full_fill``, ``positions_fill_stash``, ``positions_capacity``
+   * - Reservations R and Q, replace and cancel pending, fills, terminal
+       orders
+     - ``exec_reports``, ``replace_fill_race``, the ``model_`` tests,
+       ``random_mix``
+   * - A raising replace in the slot of a fill of the same order
+     - ``replace_fill_same_slot``
+   * - A fill after a cancel of the same order
+     - ``fill_after_cancel``, ``kill_fill_after_cancel``,
+       ``model_fill_after_cancel``
+   * - Handles, generations and reuse after three cycles
+     - ``handle_reuse``, ``model_generation_alias``, ``model_fill_after_reuse``
+   * - Report matching, anomaly bits 0 to 5, the 8-slot rule, the anomaly
+       interrupt
+     - ``exec_reports``, ``model_answer_after_venue_cancel``,
+       ``model_answer_after_reuse``
+   * - Exposure ledgers, entry allocation and free, the 64 entries kept for
+       fills
+     - ``exposure_rejects``, ``positions_capacity``, ``positions_churn``,
+       ``positions_full_fill``
+   * - Epochs, the boundary at Tc+8, a commit in a record's fourth beat, the
+       staging hold to Tc+40, staging read-back, the epoch wrap
+     - ``commit_boundary``, ``commit_fourth_beat`` (large build only),
+       ``model_stage_before_boundary``, ``model_hold_after_boundary``,
+       ``register_access``, ``epoch_wrap``
+   * - Staging errors 1 to 3
+     - ``static_rejects`` (error 2), ``register_refusals`` (errors 1 and 3)
+   * - Instrument commands and their results
+     - ``instrument_eviction``, ``register_access``, ``eviction_chain_lookup``
+   * - Hash functions
+     - the model's check against the specification's values, in every test
+   * - A lookup while an eviction chain moves the instrument
+     - ``eviction_lookup``, ``eviction_chain_lookup``
+   * - Gate cancels: content, order, gap, bounds, sweep reads, overlap of
+       kills, releases
+     - ``kill_global``, ``kill_account``, ``kill_release``,
+       ``kill_account_burst``, ``mass_cancel_spread``, ``kill_live_venue``,
+       ``kill_account_live``, ``random_kill_live``, ``random_kill_mix``,
+       ``gate_cancel_replace_race``
+   * - Gate cancels after refused cancels and the hold of ``s_exe``
+     - ``kill_cancel_refused``, ``gate_cancel_refused``,
+       ``gate_cancel_refused_many``, ``gate_cancel_exec_hold``
+   * - Waiting bits and the hold of ``s_ord``, ``KILL_STATUS`` and the kill
+       interrupt
+     - every kill test, ``kill_release``
+   * - Cancel on disconnect
+     - ``kill_disconnect``
+   * - Audit stream: one record per decision, gate cancel, flagged report and
+       commit, two records a beat, the audit hold, commits under a stalled
+       ``m_aud``
+     - every test, ``audit_stream``, ``audit_backpressure``,
+       ``commit_audit_stall``, ``register_refusals``
+   * - Backpressure of a stalled ``m_ord`` or ``m_rsp``
+     - ``egress_backpressure``
+   * - Per-account counters, read and clear
+     - every test, ``counters_readback``, ``counters_clear_race``
+
+The three invariants are checked by the model and the scoreboard in every
+top-level test. Reserved exposure is recomputed from the live orders and
+position from the fills every 64 records and at the end of the test, and the
+ledgers are then read back from the design. Every accepted new order or
+replace that raised its R or Q is checked, once applied, against the limits
+of the epoch stamped on it: the account is enabled, the net limits hold, the
+other exposure limits hold unless the order reduces risk, and where the
+instrument index is certain the instrument's flags, maximum quantity and
+maximum notional hold. Every order record must have exactly one decision by
+the end of the test, a second decision matches no record, and the decisions
+of a session leave each of ``m_ord`` and ``m_rsp`` in the order in which their
+records completed.
 
 Synthesis and layout
 --------------------

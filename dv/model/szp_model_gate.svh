@@ -106,6 +106,7 @@ class szp_gate_model;
   int anomaly_kinds[ANOMALY_W];
   int reason_count[int];
   int accepted_count;
+  int epoch_limit_checks;
   int rejected_count;
   int exec_count;
   int errors;
@@ -724,7 +725,69 @@ class szp_gate_model;
         settle(order, notional_before, quantity_before, txn.slot);
       end
     endcase
+    if (rec.msg_type != TYPE_CANCEL) check_epoch_limits(txn, order, notional_before, quantity_before);
     return order;
+  endfunction
+
+  // Check an accepted order's account and pair against the limits of its stamped epoch once the
+  // order is applied. Only an order that raised its R or Q is checked, because one that raised
+  // neither passes every exposure limit.
+  function void check_epoch_limits(szp_txn txn, szp_model_order order, wide_t notional_before,
+                                   wide_t quantity_before);
+    order_rec_t rec = txn.order();
+    szp_account_entry limits = new();
+    szp_instrument_entry instrument = new();
+    logic [LIMIT_ENTRY_W-1:0] raw;
+    szp_model_account row = account_row(order.account);
+    u64_t key = entry_key(order.account, order.instrument);
+    wide_t position = 0;
+    wide_t buy_qty = 0;
+    wide_t sell_qty = 0;
+    wide_t open_total;
+    int options[$];
+    bit reducing;
+    string broken = "";
+    if (reserved_notional(order) <= notional_before && reserved_quantity(order) <= quantity_before)
+      return;
+    epoch_limit_checks++;
+    void'(account_limits.lookup(order.account, txn.epoch, raw));
+    limits.unpack(raw);
+    if (entries.exists(key)) begin
+      position = entries[key].position;
+      buy_qty  = entries[key].open_buy_qty;
+      sell_qty = entries[key].open_sell_qty;
+    end
+    open_total = row.gross + row.open_buy + row.open_sell;
+    if (!limits.enabled) broken = {broken, " account disabled"};
+    if (order.sell) begin
+      reducing = position - sell_qty >= 0;
+      if (row.open_sell - row.net > wide_t'(limits.net_short)) broken = {broken, " net_short"};
+      if (!reducing && row.open_sell > wide_t'(limits.open_sell)) broken = {broken, " open_sell"};
+    end else begin
+      reducing = position + buy_qty <= 0;
+      if (row.net + row.open_buy > wide_t'(limits.net_long)) broken = {broken, " net_long"};
+      if (!reducing && row.open_buy > wide_t'(limits.open_buy)) broken = {broken, " open_buy"};
+    end
+    if (!reducing && open_total > wide_t'(limits.gross)) broken = {broken, " gross"};
+
+    // Instrument limits, where the order can have seen only one index
+    instruments.candidates(order.instrument, txn.slot, options);
+    if (options.size() == 1 && options[0] >= 0) begin
+      void'(instrument_limits.lookup(options[0], txn.epoch, raw));
+      instrument.unpack(raw);
+      if (instrument.restricted || instrument.halted) broken = {broken, " restricted or halted"};
+      if (longint'(rec.quantity) > longint'(instrument.max_quantity)) broken = {broken, " max_quantity"};
+      if (magnitude_of(rec.price) * wide_t'(rec.quantity) > wide_t'(instrument.max_notional))
+        broken = {broken, " max_notional"};
+      if (!reducing && !order.sell && position + buy_qty > wide_t'(instrument.max_long))
+        broken = {broken, " max_long"};
+      if (!reducing && order.sell && sell_qty - position > wide_t'(instrument.max_short))
+        broken = {broken, " max_short"};
+    end
+    if (broken != "") begin
+      error($sformatf("accepted %s breaks the limits of epoch %0d:%s", txn.describe(), txn.epoch,
+                      broken));
+    end
   endfunction
 
   // Move the ledgers by the change of R and Q, and close a finished order

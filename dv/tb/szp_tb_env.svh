@@ -36,6 +36,10 @@ class szp_tb_env;
   int audit_stall_percent;
   int audit_stall_left;
 
+  // Reset sampled at the previous edge, and faults seen at the ports in reset
+  bit reset_sampled;
+  int reset_faults;
+
   // A test can stall m_aud outright or keep it ready
   bit audit_sink_stalled;
   bit audit_sink_ready;
@@ -121,6 +125,7 @@ class szp_tb_env;
     forever begin
       @(posedge misc.clk);
       cycle = misc.cycle;
+      check_reset_ports();
       if (misc.rst) begin
         sample_all();
         continue;
@@ -136,6 +141,29 @@ class szp_tb_env;
       misc.audit_tready <= audit_ready();
     end
   endtask
+
+  // Check that no port takes a transfer during reset and the initialization sweep, and that no
+  // output is valid and irq is low in reset. The edge at which reset is first sampled is skipped
+  // here, because registered outputs clear at that edge, and reset_ports checks it exactly.
+  function void check_reset_ports();
+    bit ready = reference_input.vif.tready || axil.vif.awready || axil.vif.wready ||
+        axil.vif.arready;
+    bit valid = misc.audit_tvalid || axil.vif.bvalid || axil.vif.rvalid || misc.irq;
+    for (int session = 0; session < num_sessions; session++) begin
+      ready |= order_inputs[session].vif.tready || exec_inputs[session].vif.tready;
+      valid |= forward_sinks[session].vif.tvalid || reject_sinks[session].vif.tvalid;
+    end
+    if (misc.rst) begin
+      if (reset_sampled && (ready || valid) && reset_faults++ < 5)
+        szp_tb_log::error($sformatf("ready %0b, valid or irq %0b while rst is high", ready, valid));
+      reset_sampled = 1;
+    end else begin
+      reset_sampled = 0;
+      if (cycle < num_handles + 4 && ready && reset_faults++ < 5)
+        szp_tb_log::error($sformatf("a port is ready in cycle %0d of the initialization sweep",
+                                    cycle));
+    end
+  endfunction
 
   // Check the audit stream, and let the inputs stall while the audit FIFO can be at its high water
   function void audit_step();
@@ -866,6 +894,12 @@ class szp_tb_env;
     board.report_latency();
     board.check_exec_beats();
     board.audit.finish();
+    if (board.pending_orders() != 0) begin
+      szp_tb_log::error($sformatf("%0d order records have no decision at the end of the test",
+                                  board.pending_orders()));
+    end
+    $display("invariants: %0d accepted orders checked against the limits of their epochs",
+             model.epoch_limit_checks);
     $display(
         "orders %0d (accepted %0d, rejected %0d), reports %0d, anomalies %0d, free outcomes %0d",
         board.orders_done, model.accepted_count, model.rejected_count, board.reports_done,

@@ -18,6 +18,10 @@ class szp_tb_scoreboard;
   szp_txn waiting[MAX_SESSIONS][$];
   longint last_out[MAX_SESSIONS];
 
+  // Completion cycle of the last record decided on each port, for the arrival order
+  longint last_decided[MAX_SESSIONS][2];
+  int out_of_order;
+
   // Latency of every decision
   longint latency_min;
   longint latency_max;
@@ -108,6 +112,8 @@ class szp_tb_scoreboard;
     for (int session = 0; session < MAX_SESSIONS; session++) begin
       waiting[session].delete();
       last_out[session] = -1000;
+      last_decided[session][0] = -1000;
+      last_decided[session][1] = -1000;
       unplaced[session].delete();
       order_slots[session].delete();
       last_gate_slot[session] = -1;
@@ -268,6 +274,15 @@ class szp_tb_scoreboard;
     end
     txn = waiting[session][index];
     waiting[session].delete(index);
+
+    // Decisions of one session leave each port in the order their records arrived
+    if (txn.done_cycle < last_decided[session][reject_port]) begin
+      out_of_order++;
+      szp_tb_log::error($sformatf("%s: decided on %s after a record that completed at %0d",
+                                  txn.describe(), reject_port ? "m_rsp" : "m_ord",
+                                  last_decided[session][reject_port]));
+    end
+    last_decided[session][reject_port] = txn.done_cycle;
     txn.decided = 1;
     txn.on_reject_port = reject_port;
     txn.out_image = image;

@@ -239,6 +239,14 @@ class szp_test_catalog;
         szp_test_counters_clear_race test = new(env);
         return test;
       end
+      "reset_registers": begin
+        szp_test_reset_registers test = new(env);
+        return test;
+      end
+      "register_refusals": begin
+        szp_test_register_refusals test = new(env);
+        return test;
+      end
       "positions_churn": begin
         szp_test_positions_churn test = new(env);
         return test;

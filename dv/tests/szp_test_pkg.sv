@@ -17,6 +17,7 @@ package szp_test_pkg;
   `include "szp_test_traffic.svh"
   `include "szp_test_models.svh"
   `include "szp_test_kill.svh"
+  `include "szp_test_reset.svh"
   `include "szp_test_races.svh"
   `include "szp_test_rate.svh"
   `include "szp_test_audit.svh"
