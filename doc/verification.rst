@@ -304,12 +304,15 @@ Specification audit
 -------------------
 
 Each feature of the interface specification is listed below with the
-top-level tests that exercise and check it. A name without a build is a
-small-build test, and most of them have a large form with the suffix
-``_large`` in ``dv/tests.list``. Four checks run in every top-level test and
-are not repeated in the table: the latency of every decision, the fields of
-every decision and audit record against the model, the ledger, order state
-and counter readback at the end, and the three invariants below.
+top-level tests that exercise and check it, named as in ``dv/tests.list``.
+``commit_fourth_beat``, ``duplicate_coid``, ``table_capacity``,
+``throughput_20k``, ``random_mix_four_sessions``, ``rate_four_sessions`` and
+``mass_cancel_spread`` run in the large build and the others in the small
+build, most of them also with a large form that has the suffix ``_large``.
+Four checks run in every top-level test and are not repeated in the table:
+the latency of every decision, the fields of every decision and audit record
+against the model, the ledger, order state and counter readback at the end,
+and the three invariants below.
 
 .. list-table::
    :header-rows: 1
@@ -321,9 +324,12 @@ and counter readback at the end, and the three invariants below.
        reset, no transfer before ``INIT_CYCLES``, a transfer offered in
        cycle 0 taken in cycle ``INIT_CYCLES`` on every port
      - every test (no transfer and no valid, from the second edge of reset),
-       ``reset_registers`` (every edge of reset, the first transfer on every
-       port, a reset alone, in mid-traffic, during the initialization sweep
-       and for one cycle), ``reset_mid_traffic``, ``kill_reset``
+       ``reset_registers`` (ready signals at every edge of reset, the first
+       transfer on every port, a reset alone, in mid-traffic, during the
+       initialization sweep and for one cycle), ``reset_first_edge`` (the
+       same with the outputs also checked at the first edge of reset, a
+       known issue because ``irq`` is still high there),
+       ``reset_mid_traffic``, ``kill_reset``
    * - Reset values of every register, reads after writes of every
        read-write register, a read and a write accepted together
      - ``reset_registers``, ``register_access``, ``register_refusals``
@@ -353,7 +359,7 @@ and counter readback at the end, and the three invariants below.
    * - Reasons 28 to 34, risk-reducing orders, lowered limits
      - ``exposure_rejects``, ``lowered_limits``, ``same_slot_fill_limits``
    * - Reason 35
-     - ``table_capacity``, ``fill_after_cancel``
+     - ``table_capacity``, ``table_capacity_small``, ``fill_after_cancel``
    * - Reason 36
      - ``coid_capacity``, ``coid_collide``, ``coid_stash``
    * - Reason 37 and the fill's anomaly bit 6
