@@ -305,9 +305,8 @@ Specification audit
 
 Each feature of the interface specification is listed below with the
 top-level tests that exercise and check it, named as in ``dv/tests.list``.
-``commit_fourth_beat``, ``duplicate_coid``, ``table_capacity``,
-``throughput_20k``, ``random_mix_four_sessions``, ``rate_four_sessions`` and
-``mass_cancel_spread`` run in the large build and the others in the small
+``table_capacity``, ``throughput_20k``, ``random_mix_four_sessions``,
+``rate_four_sessions`` and ``mass_cancel_spread`` run in the large build and the others in the small
 build, most of them also with a large form that has the suffix ``_large``.
 Four checks run in every top-level test and are not repeated in the table:
 the latency of every decision, the fields of every decision and audit record
@@ -346,7 +345,8 @@ and the three invariants below.
      - every test, ``throughput_20k``, ``random_mix_four_sessions``,
        ``same_slot_fill_limits``
    * - Reasons 7 and 11 to 17
-     - ``order_rules``, ``duplicate_coid``
+     - ``order_rules``, ``duplicate_coid`` (large build),
+       ``duplicate_coid_small``
    * - Reasons 8, 9, 26 and 27, token arithmetic, a change of setting, burst 0
      - ``rate_limits``, ``rate_four_sessions``, ``rate_commit_gate``
    * - Token-bucket refill across the tick wrap
@@ -385,7 +385,8 @@ and the three invariants below.
        ``positions_full_fill``
    * - Epochs, the boundary at Tc+8, a commit in a record's fourth beat, the
        staging hold to Tc+40, staging read-back, the epoch wrap
-     - ``commit_boundary``, ``commit_fourth_beat`` (large build only),
+     - ``commit_boundary``, ``commit_fourth_beat`` (large build),
+       ``commit_fourth_beat_small``,
        ``model_stage_before_boundary``, ``model_hold_after_boundary``,
        ``register_access``, ``epoch_wrap``
    * - Staging errors 1 to 3
