@@ -145,12 +145,27 @@ tests pass on the tree itself.
        before the ``s_exe`` hold fix: with the stalls logged as beats, all 520 are reported, the first at cycle
        10,967; with three counted as four, 103 of the 264 beats are reported,
        the first at cycle 10,954
+   * - Check that an accepted order meets the limits of its stamped epoch
+     - every limit in the check lowered by one
+     - ``exposure_rejects`` in the small build (seed 789087) fails with 7
+       errors, one for each order that the test has accepted exactly at a
+       limit (open buy, open sell, net long, net short, gross, maximum long
+       and maximum short), the first on the order that completes at cycle
+       9,971
+   * - Check that the decisions of a session leave each port in arrival
+       order
+     - the testbench holds three rejects on ``m_rsp`` back and hands each to
+       the scoreboard behind the next one
+     - ``framing_errors`` in the small build (seed 623394) fails with 3
+       errors, the first on the record that completes at cycle 8,915,
+       decided after the record that completes at cycle 8,925
 
 The lookup faults were planted in the unit testbench, not in a whole-tree
-build of the top-level testbench. The ``s_exe`` faults were planted in the
+build of the top-level testbench. The other faults were planted in the
 testbench of a whole-tree copy and selected by plusargs that exist only in
-that copy. Without a fault the copy reports the same four beats as the tree,
-which are described under Gate cancels in the testbench.
+that copy. Without a fault the copy of the ``s_exe`` faults reports the same
+four beats as the tree, which are described under Gate cancels in the
+testbench, and the tests of the last two rows pass on the tree.
 
 Gate cancels in the testbench
 -----------------------------
