@@ -142,9 +142,9 @@ class szp_tb_env;
     end
   endtask
 
-  // Check that no port takes a transfer during reset and the initialization sweep, and that no
-  // output is valid and irq is low in reset. The edge at which reset is first sampled is skipped
-  // here, because registered outputs clear at that edge, and reset_ports checks it exactly.
+  // Check that no input is ready in reset and the initialization sweep, and that no output is
+  // valid and irq is low in reset. The edge at which reset is first sampled is skipped here,
+  // because registered outputs clear at that edge, and reset_first_edge checks it.
   function void check_reset_ports();
     bit ready = reference_input.vif.tready || axil.vif.awready || axil.vif.wready ||
         axil.vif.arready;
