@@ -1,8 +1,10 @@
 // One-read one-write RAM
 
 module szp_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH      = 256,
+    parameter  int unsigned WIDTH      = 32,
+    // The read is presented a cycle ahead and reaches the array from registers
+    parameter  bit          READ_AHEAD = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -24,8 +26,9 @@ module szp_ram_1r1w #(
   if (USE_MACRO) begin : g_macro
 `ifdef SZP_SYNTH_MACROS
     szp_ram_1r1w_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .READ_AHEAD(READ_AHEAD)
     ) u_macro (
         .clk    (clk),
         .rst    (rst),
@@ -51,10 +54,28 @@ module szp_ram_1r1w #(
       end
     end
 
+    logic              read_enable;
+    logic [ADDR_W-1:0] read_addr;
+
+    // Take a read presented ahead in the next cycle
+    if (READ_AHEAD) begin : g_read_ahead
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          read_enable <= 1'b0;
+        end else begin
+          read_enable <= rd_en;
+        end
+        read_addr <= rd_addr;
+      end
+    end else begin : g_read_direct
+      assign read_enable = rd_en;
+      assign read_addr   = rd_addr;
+    end
+
     // Read row, old data on a collision
     always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_data <= mem[rd_addr];
+      if (read_enable) begin
+        rd_data <= mem[read_addr];
       end else begin
         rd_data <= 'x;
       end

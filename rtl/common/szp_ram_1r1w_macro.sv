@@ -1,8 +1,9 @@
 // One-read one-write RAM on fakeregfile tiles
 
 module szp_ram_1r1w_macro #(
-    parameter  int unsigned DEPTH  = 4096,
-    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH      = 4096,
+    parameter  int unsigned WIDTH      = 64,
+    parameter  bit          READ_AHEAD = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -84,6 +85,10 @@ module szp_ram_1r1w_macro #(
     logic [BANKS-1:0] bank;
   } read_select_t;
 
+  logic                              read_enable;
+  logic           [      ADDR_W-1:0] read_addr;
+  write_address_t                    read_copy          [ADDRESS_COPIES];
+  logic                              read_enable_copy   [ADDRESS_COPIES];
   logic           [BANK_W+ROW_W-1:0] wide_rd_addr;
   logic           [BANK_W+ROW_W-1:0] wide_wr_addr;
   logic           [       ROW_W-1:0] read_row;
@@ -105,10 +110,62 @@ module szp_ram_1r1w_macro #(
   logic           [    PADDED_W-1:0] masked_rd_data     [         BANKS];
   logic           [       WIDTH-1:0] tile_rd_data;
 
+  // Take the read a cycle after the port when it is presented ahead. The tiles then read
+  // from register copies, one per group of banks as on the write side, and the plain
+  // register below feeds only the bank select and the forward compare.
+  if (READ_AHEAD) begin : g_read_ahead
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        read_enable <= 1'b0;
+      end else begin
+        read_enable <= rd_en;
+      end
+      read_addr <= rd_addr;
+    end
+
+    for (genvar g = 0; g < ADDRESS_COPIES; g++) begin : g_copy
+      logic [BANK_W+ROW_W-1:0] wide_next;
+      write_address_t          next;
+      logic                    next_enable;
+
+      always_comb begin
+        wide_next = '0;
+        wide_next[ADDR_W-1:0] = rd_addr;
+        next_enable = rd_en && (32'(wide_next[BANK_W+ROW_W-1:ROW_W]) >> ADDRESS_SHIFT) == g;
+        next.bank = (ADDRESS_SHIFT > 0) ? LOCAL_W'(wide_next[BANK_W+ROW_W-1:ROW_W]) : '0;
+        next.row = wide_next[ROW_W-1:0];
+      end
+
+      szp_ram_copy #(
+          .WIDTH(1),
+          .RESET(1'b1)
+      ) u_enable_copy (
+          .clk(clk),
+          .rst(rst),
+          .d  (next_enable),
+          .q  (read_enable_copy[g])
+      );
+
+      szp_ram_copy #(
+          .WIDTH($bits(write_address_t))
+      ) u_copy (
+          .clk(clk),
+          .rst(rst),
+          .d  (next),
+          .q  (read_copy[g])
+      );
+    end
+  end else begin : g_read_direct
+    assign read_enable = rd_en;
+    assign read_addr = rd_addr;
+    assign read_copy = '{default: '0};
+    assign read_enable_copy = '{default: 1'b0};
+  end
+
   // Split addresses
   always_comb begin
     wide_rd_addr = '0;
-    wide_rd_addr[ADDR_W-1:0] = rd_addr;
+    wide_rd_addr[ADDR_W-1:0] = read_addr;
     wide_wr_addr = '0;
     wide_wr_addr[ADDR_W-1:0] = wr_addr;
   end
@@ -183,9 +240,9 @@ module szp_ram_1r1w_macro #(
 
   // Decode the read bank and the forward hit
   always_comb begin
-    read_select_next.forward = rd_en && stage_valid && rd_addr == stage_addr;
+    read_select_next.forward = read_enable && stage_valid && read_addr == stage_addr;
     for (int b = 0; b < BANKS; b++) begin
-      read_select_next.bank[b] = rd_en && read_bank == BANK_W'(b);
+      read_select_next.bank[b] = read_enable && read_bank == BANK_W'(b);
     end
   end
 
@@ -209,8 +266,13 @@ module szp_ram_1r1w_macro #(
     localparam int unsigned DATA_COPY = b / DATA_GROUP;
 
     logic write_select;
+    logic read_select;
+    logic [ROW_W-1:0] tile_read_row;
     assign write_select = write_enable_staged[ADDRESS_COPY] &&
         write_staged[ADDRESS_COPY].bank == LOCAL_W'(b % ADDRESS_GROUP);
+    assign read_select = READ_AHEAD ? read_enable_copy[ADDRESS_COPY] &&
+        read_copy[ADDRESS_COPY].bank == LOCAL_W'(b % ADDRESS_GROUP) : read_select_next.bank[b];
+    assign tile_read_row = READ_AHEAD ? read_copy[ADDRESS_COPY].row : read_row;
 
     for (genvar c = 0; c < COLUMNS; c++) begin : g_column
       logic [MACRO_WIDTH-1:0] column_wr_data;
@@ -222,8 +284,8 @@ module szp_ram_1r1w_macro #(
       if (MACRO == 0) begin : g_128x64
         fakeregfile_128x64 u_ram (
             .rclk     (clk),
-            .ren_in   (read_select_next.bank[b]),
-            .raddr_in (read_row),
+            .ren_in   (read_select),
+            .raddr_in (tile_read_row),
             .rdata_out(column_rd_data),
             .wclk     (clk),
             .wen_in   (write_select),
@@ -234,8 +296,8 @@ module szp_ram_1r1w_macro #(
       end else if (MACRO == 1) begin : g_64x64
         fakeregfile_64x64 u_ram (
             .rclk     (clk),
-            .ren_in   (read_select_next.bank[b]),
-            .raddr_in (read_row),
+            .ren_in   (read_select),
+            .raddr_in (tile_read_row),
             .rdata_out(column_rd_data),
             .wclk     (clk),
             .wen_in   (write_select),
@@ -246,8 +308,8 @@ module szp_ram_1r1w_macro #(
       end else begin : g_32x46
         fakeregfile_32x46 u_ram (
             .rclk     (clk),
-            .ren_in   (read_select_next.bank[b]),
-            .raddr_in (read_row),
+            .ren_in   (read_select),
+            .raddr_in (tile_read_row),
             .rdata_out(column_rd_data),
             .wclk     (clk),
             .wen_in   (write_select),

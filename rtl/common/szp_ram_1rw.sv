@@ -1,8 +1,10 @@
 // One-port RAM
 
 module szp_ram_1rw #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH      = 256,
+    parameter  int unsigned WIDTH      = 32,
+    // The access is presented a cycle ahead and reaches the array from registers
+    parameter  bit          READ_AHEAD = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -23,8 +25,9 @@ module szp_ram_1rw #(
   if (USE_MACRO) begin : g_macro
 `ifdef SZP_SYNTH_MACROS
     szp_ram_1rw_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .READ_AHEAD(READ_AHEAD)
     ) u_macro (
         .clk  (clk),
         .rst  (rst),
@@ -40,19 +43,43 @@ module szp_ram_1rw #(
     // --no-implicit-memories to keep pipeline arrays as flops.
     (* ram_style = "block" *) logic [WIDTH-1:0] mem[DEPTH];
 
+    logic              access_enable;
+    logic              access_write;
+    logic [ADDR_W-1:0] access_addr;
+    logic [ WIDTH-1:0] access_data;
+
+    // Take an access presented ahead in the next cycle, dropping a write presented during reset
+    if (READ_AHEAD) begin : g_read_ahead
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          access_enable <= 1'b0;
+        end else begin
+          access_enable <= en;
+        end
+        access_write <= we && !rst;
+        access_addr  <= addr;
+        access_data  <= wdata;
+      end
+    end else begin : g_read_direct
+      assign access_enable = en;
+      assign access_write  = we;
+      assign access_addr   = addr;
+      assign access_data   = wdata;
+    end
+
     // Write the row from a plain always block, dropping a write presented during
     // reset. The random fill below also writes the array, and always_ff allows
     // only one writer.
     always @(posedge clk) begin
-      if (en && we && !rst) begin
-        mem[addr] <= wdata;
+      if (access_enable && access_write && (READ_AHEAD || !rst)) begin
+        mem[access_addr] <= access_data;
       end
     end
 
     // Read row, undefined after a write
     always_ff @(posedge clk) begin
-      if (en && !we) begin
-        rdata <= mem[addr];
+      if (access_enable && !access_write) begin
+        rdata <= mem[access_addr];
       end else begin
         rdata <= 'x;
       end

@@ -1,8 +1,10 @@
 // Two-read one-write RAM
 
 module szp_ram_2r1w #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH      = 256,
+    parameter  int unsigned WIDTH      = 32,
+    // Both reads are presented a cycle ahead and reach the array from registers
+    parameter  bit          READ_AHEAD = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -28,8 +30,9 @@ module szp_ram_2r1w #(
 `ifdef SZP_SYNTH_MACROS
     // Replicate the array, one copy per read port
     szp_ram_1r1w_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .READ_AHEAD(READ_AHEAD)
     ) u_copy_a (
         .clk    (clk),
         .rst    (rst),
@@ -42,8 +45,9 @@ module szp_ram_2r1w #(
     );
 
     szp_ram_1r1w_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .READ_AHEAD(READ_AHEAD)
     ) u_copy_b (
         .clk    (clk),
         .rst    (rst),
@@ -69,16 +73,41 @@ module szp_ram_2r1w #(
       end
     end
 
+    logic              read_enable_a;
+    logic [ADDR_W-1:0] read_addr_a;
+    logic              read_enable_b;
+    logic [ADDR_W-1:0] read_addr_b;
+
+    // Take reads presented ahead in the next cycle
+    if (READ_AHEAD) begin : g_read_ahead
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          read_enable_a <= 1'b0;
+          read_enable_b <= 1'b0;
+        end else begin
+          read_enable_a <= rd_en_a;
+          read_enable_b <= rd_en_b;
+        end
+        read_addr_a <= rd_addr_a;
+        read_addr_b <= rd_addr_b;
+      end
+    end else begin : g_read_direct
+      assign read_enable_a = rd_en_a;
+      assign read_addr_a   = rd_addr_a;
+      assign read_enable_b = rd_en_b;
+      assign read_addr_b   = rd_addr_b;
+    end
+
     // Read rows, old data on a collision
     always_ff @(posedge clk) begin
-      if (rd_en_a) begin
-        rd_data_a <= mem[rd_addr_a];
+      if (read_enable_a) begin
+        rd_data_a <= mem[read_addr_a];
       end else begin
         rd_data_a <= 'x;
       end
 
-      if (rd_en_b) begin
-        rd_data_b <= mem[rd_addr_b];
+      if (read_enable_b) begin
+        rd_data_b <= mem[read_addr_b];
       end else begin
         rd_data_b <= 'x;
       end

@@ -2,9 +2,11 @@
 
 bind szp_ram_1rw szp_ram_1rw_checker #(
     .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .READ_AHEAD(READ_AHEAD)
 ) u_ram_1rw_checker (
     .clk  (clk),
+    .rst  (rst),
     .en   (en),
     .we   (we),
     .addr (addr),
@@ -14,9 +16,11 @@ bind szp_ram_1rw szp_ram_1rw_checker #(
 
 bind szp_ram_1r1w szp_ram_1r1w_checker #(
     .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .READ_AHEAD(READ_AHEAD)
 ) u_ram_1r1w_checker (
     .clk    (clk),
+    .rst    (rst),
     .rd_en  (rd_en),
     .rd_addr(rd_addr),
     .rd_data(rd_data),
@@ -27,9 +31,11 @@ bind szp_ram_1r1w szp_ram_1r1w_checker #(
 
 bind szp_ram_2r1w szp_ram_2r1w_checker #(
     .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .READ_AHEAD(READ_AHEAD)
 ) u_ram_2r1w_checker (
     .clk      (clk),
+    .rst      (rst),
     .rd_en_a  (rd_en_a),
     .rd_addr_a(rd_addr_a),
     .rd_data_a(rd_data_a),

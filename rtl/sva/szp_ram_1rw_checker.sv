@@ -3,9 +3,11 @@
 module szp_ram_1rw_checker #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
+    parameter  bit          READ_AHEAD = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic              clk,
+    input logic              rst,
     input logic              en,
     input logic              we,
     input logic [ADDR_W-1:0] addr,
@@ -31,14 +33,25 @@ module szp_ram_1rw_checker #(
   assert property (@(posedge clk) armed && en && we |-> !$isunknown(wdata))
   else $error("szp_ram_1rw: write data has unknown bits");
 
-  // Check a read in the cycle after a write of its row
-  assert property (@(posedge clk) armed && $past(
-      en && we
-  ) && en && !we && addr == $past(
-      addr
-  ) |=> rdata == $past(
-      wdata, 2
-  ))
-  else $error("szp_ram_1rw: read after a write of row %0d missed the new data", $past(addr));
+  // Check a read in the cycle after a write of its row, unless reset dropped the write
+  if (READ_AHEAD) begin : g_ahead
+    assert property (@(posedge clk) armed && $past(
+        en && we && !rst
+    ) && en && !we && addr == $past(
+        addr
+    ) |=> ##1 rdata == $past(
+        wdata, 3
+    ))
+    else $error("szp_ram_1rw: read after a write of row %0d missed the new data", $past(addr));
+  end else begin : g_direct
+    assert property (@(posedge clk) armed && $past(
+        en && we && !rst
+    ) && en && !we && addr == $past(
+        addr
+    ) |=> rdata == $past(
+        wdata, 2
+    ))
+    else $error("szp_ram_1rw: read after a write of row %0d missed the new data", $past(addr));
+  end
 
 endmodule

@@ -3,9 +3,11 @@
 module szp_ram_2r1w_checker #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
+    parameter  bit          READ_AHEAD = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic              clk,
+    input logic              rst,
     input logic              rd_en_a,
     input logic [ADDR_W-1:0] rd_addr_a,
     input logic [ WIDTH-1:0] rd_data_a,
@@ -49,25 +51,38 @@ module szp_ram_2r1w_checker #(
   assert property (@(posedge clk) armed && wr_en |-> !$isunknown(wr_data))
   else $error("szp_ram_2r1w: write data has unknown bits");
 
-  // Check reads in the cycle after a write of their row
-  assert property (@(posedge clk) armed && $past(
-      wr_en
-  ) && rd_en_a && rd_addr_a == $past(
-      wr_addr
-  ) |=> rd_data_a == $past(
-      wr_data, 2
-  ))
-  else
-    $error("szp_ram_2r1w: read a after a write of row %0d missed the new data", $past(rd_addr_a));
+  // Check reads that reach the tiles in the cycle after a write of their row, unless reset
+  // dropped the write
+  if (READ_AHEAD) begin : g_ahead
+    assert property (@(posedge clk) armed && wr_en && !rst && rd_en_a && rd_addr_a == wr_addr
+        |=> ##1 rd_data_a == $past(wr_data, 2))
+    else
+      $error("szp_ram_2r1w: read a after a write of row %0d missed the new data", $past(rd_addr_a));
 
-  assert property (@(posedge clk) armed && $past(
-      wr_en
-  ) && rd_en_b && rd_addr_b == $past(
-      wr_addr
-  ) |=> rd_data_b == $past(
-      wr_data, 2
-  ))
-  else
-    $error("szp_ram_2r1w: read b after a write of row %0d missed the new data", $past(rd_addr_b));
+    assert property (@(posedge clk) armed && wr_en && !rst && rd_en_b && rd_addr_b == wr_addr
+        |=> ##1 rd_data_b == $past(wr_data, 2))
+    else
+      $error("szp_ram_2r1w: read b after a write of row %0d missed the new data", $past(rd_addr_b));
+  end else begin : g_direct
+    assert property (@(posedge clk) armed && $past(
+        wr_en && !rst
+    ) && rd_en_a && rd_addr_a == $past(
+        wr_addr
+    ) |=> rd_data_a == $past(
+        wr_data, 2
+    ))
+    else
+      $error("szp_ram_2r1w: read a after a write of row %0d missed the new data", $past(rd_addr_a));
+
+    assert property (@(posedge clk) armed && $past(
+        wr_en && !rst
+    ) && rd_en_b && rd_addr_b == $past(
+        wr_addr
+    ) |=> rd_data_b == $past(
+        wr_data, 2
+    ))
+    else
+      $error("szp_ram_2r1w: read b after a write of row %0d missed the new data", $past(rd_addr_b));
+  end
 
 endmodule

@@ -9,7 +9,9 @@ module szp_ram_bench #(
     parameter int unsigned MACRO_DEPTH = 0,
     parameter int unsigned MACRO_WIDTH = 0,
     parameter int unsigned CYCLES      = 60000,
-    parameter int unsigned SEED_OFFSET = 0
+    parameter int unsigned SEED_OFFSET = 0,
+    // Present the read, or the whole access of a 1RW, a cycle ahead
+    parameter bit          AHEAD       = 1'b0
 ) (
     input  logic        clk,
     output bit          done,
@@ -17,7 +19,9 @@ module szp_ram_bench #(
 );
 
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam string NAME = (KIND == 0) ? "1rw" : (KIND == 1) ? "1r1w" : "2r1w";
+  localparam string NAME = (KIND == 0) ? (AHEAD ? "1rw ahead" : "1rw")
+      : (KIND == 1) ? (AHEAD ? "1r1w ahead" : "1r1w") : (AHEAD ? "2r1w ahead" : "2r1w");
+  localparam int unsigned LATENCY = AHEAD ? 2 : 1;
   localparam int unsigned WINDOW = 8;
 
   // Rows per tile for the pair phase, and the relations it counts
@@ -39,11 +43,17 @@ module szp_ram_bench #(
   logic [ADDR_W-1:0] read_addr    [2];
   logic [ WIDTH-1:0] read_data    [2];
 
+  // Write port of the two-port wrappers, a cycle behind the reads when they go ahead
+  logic              port_write_enable;
+  logic [ADDR_W-1:0] port_write_addr;
+  logic [ WIDTH-1:0] port_write_data;
+
   // Device under test
   if (KIND == 0) begin : g_1rw
     szp_ram_1rw #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .READ_AHEAD(AHEAD)
     ) u_dut (
         .clk  (clk),
         .rst  (rst),
@@ -56,23 +66,25 @@ module szp_ram_bench #(
     assign read_data[1] = '0;
   end else if (KIND == 1) begin : g_1r1w
     szp_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .READ_AHEAD(AHEAD)
     ) u_dut (
         .clk    (clk),
         .rst    (rst),
         .rd_en  (read_enable[0]),
         .rd_addr(read_addr[0]),
         .rd_data(read_data[0]),
-        .wr_en  (write_enable),
-        .wr_addr(write_addr),
-        .wr_data(write_data)
+        .wr_en  (port_write_enable),
+        .wr_addr(port_write_addr),
+        .wr_data(port_write_data)
     );
     assign read_data[1] = '0;
   end else begin : g_2r1w
     szp_ram_2r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH),
+        .READ_AHEAD(AHEAD)
     ) u_dut (
         .clk      (clk),
         .rst      (rst),
@@ -82,10 +94,23 @@ module szp_ram_bench #(
         .rd_en_b  (read_enable[1]),
         .rd_addr_b(read_addr[1]),
         .rd_data_b(read_data[1]),
-        .wr_en    (write_enable),
-        .wr_addr  (write_addr),
-        .wr_data  (write_data)
+        .wr_en    (port_write_enable),
+        .wr_addr  (port_write_addr),
+        .wr_data  (port_write_data)
     );
+  end
+
+  // Delay the write by a cycle when the reads go ahead, so both reach the tiles together
+  if (AHEAD && KIND != 0) begin : g_write_behind
+    always @(posedge clk) begin
+      port_write_enable <= write_enable;
+      port_write_addr   <= write_addr;
+      port_write_data   <= write_data;
+    end
+  end else begin : g_write_direct
+    assign port_write_enable = write_enable;
+    assign port_write_addr   = write_addr;
+    assign port_write_data   = write_data;
   end
 
   // Check the macro shape that the wrapper picked
@@ -152,9 +177,9 @@ module szp_ram_bench #(
   logic [WIDTH-1:0] model[DEPTH];
   bit written[DEPTH];
 
-  // Reads in flight, checked on the next cycle
-  bit expect_valid[2];
-  logic [WIDTH-1:0] expected[2];
+  // Reads in flight, checked LATENCY cycles after they are presented
+  bit expect_valid[LATENCY][2];
+  logic [WIDTH-1:0] expected[LATENCY][2];
 
   int unsigned reads_checked;
   int unsigned reset_reads_checked;
@@ -238,16 +263,20 @@ module szp_ram_bench #(
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
 
-      // Check the reads of the last edge
+      // Check the reads that are due
       for (int port = 0; port < 2; port++) begin
-        if (expect_valid[port]) begin
+        if (expect_valid[LATENCY-1][port]) begin
           reads_checked++;
-          if (read_data[port] !== expected[port]) begin
-            fail($sformatf("port %0d read %0h, expected %0h", port, read_data[port], expected[port]
-                 ));
+          if (read_data[port] !== expected[LATENCY-1][port]) begin
+            fail($sformatf("port %0d read %0h, expected %0h", port, read_data[port],
+                           expected[LATENCY-1][port]));
           end
         end
-        expect_valid[port] = 1'b0;
+        for (int stage = LATENCY - 1; stage > 0; stage--) begin
+          expect_valid[stage][port] = expect_valid[stage-1][port];
+          expected[stage][port] = expected[stage-1][port];
+        end
+        expect_valid[0][port] = 1'b0;
       end
 
       // Pick the next operations, in the first half from one address pair at a time
@@ -276,8 +305,8 @@ module szp_ram_bench #(
       // Expect old data, then apply the write
       for (int port = 0; port < 2; port++) begin
         if (read_enable[port] && written[read_addr[port]]) begin
-          expect_valid[port] = 1'b1;
-          expected[port] = model[read_addr[port]];
+          expect_valid[0][port] = 1'b1;
+          expected[0][port] = model[read_addr[port]];
           if (write_enable && write_addr == read_addr[port]) begin
             collisions_checked++;
           end
@@ -314,6 +343,12 @@ module szp_ram_bench #(
       write_data   = ~model[probe_addr];
     end
 
+    // Hold reset while a delayed write reaches the port
+    if (AHEAD) begin
+      @(negedge clk);
+      write_enable = 1'b0;
+    end
+
     // Read the row back after reset
     @(negedge clk);
     rst          = 1'b0;
@@ -324,6 +359,7 @@ module szp_ram_bench #(
     end
     @(negedge clk);
     read_enable = '{default: 1'b0};
+    if (AHEAD) @(negedge clk);
     for (int port = 0; port < ports; port++) begin
       reset_reads_checked++;
       if (read_data[port] !== model[probe_addr]) begin

@@ -6,9 +6,15 @@ module szp_ram_tb;
   // to 16 are the largest tables of each wrapper in the small and the large build, and
   // the last is wide enough for one bank per write address copy. The macro view
   // narrows the two large-build tables of 1r1w and 2r1w to one column and keeps their
-  // depth, because thousands of tile models take Verilator too long.
-  localparam int unsigned SHAPES = 18;
-  localparam int unsigned KIND[SHAPES] = '{0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 0, 0, 1, 1, 2, 2, 1};
+  // depth, because thousands of tile models take Verilator too long. The last six
+  // present their reads a cycle ahead.
+  localparam int unsigned SHAPES = 24;
+  localparam int unsigned KIND[SHAPES] = '{
+      0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 0, 0, 1, 1, 2, 2, 1, 0, 0, 1, 1, 2, 2
+  };
+  localparam bit AHEAD[SHAPES] = '{
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1
+  };
   localparam int unsigned DEPTH[SHAPES] = '{
       4096,
       200,
@@ -27,7 +33,13 @@ module szp_ram_tb;
       32768,
       8192,
       65536,
-      64
+      64,
+      32768,
+      100,
+      4096,
+      64,
+      1000,
+      65536
   };
 `ifdef SZP_SYNTH_MACROS
   localparam int unsigned WIDTH[SHAPES] = '{
@@ -48,7 +60,13 @@ module szp_ram_tb;
       64,
       449,
       64,
-      1100
+      1100,
+      576,
+      200,
+      129,
+      32,
+      50,
+      64
   };
 `else
   localparam int unsigned WIDTH[SHAPES] = '{
@@ -69,7 +87,13 @@ module szp_ram_tb;
       129,
       449,
       449,
-      1100
+      1100,
+      576,
+      200,
+      129,
+      32,
+      50,
+      449
   };
 `endif
   localparam int unsigned MACRO_DEPTH[SHAPES] = '{
@@ -90,7 +114,13 @@ module szp_ram_tb;
       128,
       128,
       128,
-      64
+      64,
+      2048,
+      128,
+      128,
+      0,
+      128,
+      128
   };
   localparam int unsigned MACRO_WIDTH[SHAPES] = '{
       39,
@@ -110,6 +140,12 @@ module szp_ram_tb;
       64,
       64,
       64,
+      64,
+      39,
+      64,
+      64,
+      0,
+      64,
       64
   };
 
@@ -127,7 +163,8 @@ module szp_ram_tb;
         .WIDTH      (WIDTH[index]),
         .MACRO_DEPTH(MACRO_DEPTH[index]),
         .MACRO_WIDTH(MACRO_WIDTH[index]),
-        .SEED_OFFSET(index * 7919)
+        .SEED_OFFSET(index * 7919),
+        .AHEAD      (AHEAD[index])
     ) u_bench (
         .clk   (clk),
         .done  (done[index]),
