@@ -14,6 +14,9 @@ interface szp_lookup_if (
   logic ord_ai_hit;
   logic [AI_INDEX_W-1:0] ord_ai_index;
 
+  // Order lane's instrument index a cycle ahead, stage S+2
+  logic [INSTRUMENT_INDEX_W-1:0] ord_instr_index_ahead;
+
   // Execution lane, stage S+3
   logic exe_ai_hit;
   logic [AI_INDEX_W-1:0] exe_ai_index;
@@ -29,7 +32,7 @@ interface szp_lookup_if (
   logic [AI_INDEX_W-1:0] exe_ai_write_index;
 
   modport lookup(
-      output ord_instr_hit, output ord_instr_index,
+      output ord_instr_hit, output ord_instr_index, output ord_instr_index_ahead,
       output ord_coid_hit, output ord_coid_handle, output ord_coid_generation,
       output ord_ai_hit, output ord_ai_index,
       output exe_ai_hit, output exe_ai_index,
@@ -38,7 +41,7 @@ interface szp_lookup_if (
       output exe_ai_write_valid, output exe_ai_write_index
   );
   modport user(
-      input ord_instr_hit, input ord_instr_index,
+      input ord_instr_hit, input ord_instr_index, input ord_instr_index_ahead,
       input ord_coid_hit, input ord_coid_handle, input ord_coid_generation,
       input ord_ai_hit, input ord_ai_index,
       input exe_ai_hit, input exe_ai_index,

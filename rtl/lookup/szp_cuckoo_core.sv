@@ -25,6 +25,10 @@ module szp_cuckoo_core
     input logic [LANES-1:0] lane_valid,
     input logic [LANES-1:0][KEY_W-1:0] lane_key,
 
+    // Key a lane looks up instead when it has no slot key, hashed beside the slot's
+    input logic [LANES-1:0] lane_take_other,
+    input logic [LANES-1:0][KEY_W-1:0] lane_other_key,
+
     // Value each lane expects to find, given at S+1
     input logic [LANES-1:0][VALUE_W-1:0] lane_expect,
 
@@ -59,7 +63,12 @@ module szp_cuckoo_core
     output logic chain_read,
     output logic [SIDX_W-1:0] chain_read_sidx,
     output logic [VALUE_W-1:0] move_value,
-    output logic [CAM_DEPTH-1:0] parked
+    output logic [CAM_DEPTH-1:0] parked,
+
+    // Chain move, stash and parked removals of the next cycle
+    output move_event_t move_next,
+    output logic [STASH_DEPTH-1:0] stash_valid_next,
+    output logic [CAM_DEPTH-1:0] parked_next
 );
 
   typedef struct packed {
@@ -192,14 +201,18 @@ module szp_cuckoo_core
         && (|chain_candidates) && free_lane_found;
   end
 
-  // Drive read ports
+  // Drive read ports. The rows of both keys are hashed before the choice, so that the slot's
+  // valid bits do not pass through the hash.
+  logic [LANES-1:0][KEY_W-1:0] look_key;
   logic [LANES-1:0][WAYS-1:0][ROW_W-1:0] lane_rows;
   logic [WAYS-1:0][ROW_W-1:0] pick_rows;
 
   always_comb begin
     pick_rows = rows_of(stash_key[chain_pick]);
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_rows[lane] = rows_of(lane_key[lane]);
+      look_key[lane]  = lane_take_other[lane] ? lane_other_key[lane] : lane_key[lane];
+      lane_rows[lane] = lane_take_other[lane] ? rows_of(lane_other_key[lane])
+          : rows_of(lane_key[lane]);
       for (int unsigned way = 0; way < WAYS; way++) begin
         read_enable[lane][way] = lane_valid[lane] || (chain_start && 32'(free_lane) == lane);
         read_row[lane][way] = lane_valid[lane] ? lane_rows[lane][way] : pick_rows[way];
@@ -255,10 +268,10 @@ module szp_cuckoo_core
       hit   = '0;
       value = '0;
       for (int unsigned sidx = 0; sidx < STASH_DEPTH; sidx++) begin
-        hit[sidx] = stash_used[sidx] && stash_key[sidx] == lane_key[lane];
+        hit[sidx] = stash_used[sidx] && stash_key[sidx] == look_key[lane];
         if (hit[sidx]) value = value | stash_data[sidx];
       end
-      stage1_key[lane] <= lane_key[lane];
+      stage1_key[lane] <= look_key[lane];
       stage1_rows[lane] <= lane_rows[lane];
       stage1_stash_hit[lane] <= hit;
       stage1_stash_value[lane] <= value;
@@ -405,16 +418,39 @@ module szp_cuckoo_core
       .write_row    (write_row),
       .write_data   (write_data),
       .cam_valid    (cam_valid),
+      .cam_valid_next(parked_next),
       .cam_way      (cam_way),
       .cam_pos      (cam_pos),
       .cam_row      (cam_row)
   );
 
   // Update the stash
+  always_comb begin
+    for (int unsigned sidx = 0; sidx < STASH_DEPTH; sidx++) begin
+      logic inserted;
+      inserted = 1'b0;
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (insert_target[port].valid && insert_target[port].stash
+            && 32'(insert_target[port].sidx) == sidx) begin
+          inserted = 1'b1;
+        end
+      end
+      stash_valid_next[sidx] = stash_used[sidx];
+      if (events.stash_remove.valid && 32'(events.stash_remove.sidx) == sidx) begin
+        stash_valid_next[sidx] = 1'b0;
+      end else if (inserted) begin
+        stash_valid_next[sidx] = 1'b1;
+      end else if (move_valid && 32'(move_sidx) == sidx) begin
+        stash_valid_next[sidx] = move_swap;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       stash_used <= '0;
     end else begin
+      stash_used <= stash_valid_next;
       for (int unsigned sidx = 0; sidx < STASH_DEPTH; sidx++) begin
         logic inserted;
         inserted = 1'b0;
@@ -427,12 +463,8 @@ module szp_cuckoo_core
             stash_from_valid[sidx] <= 1'b0;
           end
         end
-        if (events.stash_remove.valid && 32'(events.stash_remove.sidx) == sidx) begin
-          stash_used[sidx] <= 1'b0;
-        end else if (inserted) begin
-          stash_used[sidx] <= 1'b1;
-        end else if (move_valid && 32'(move_sidx) == sidx) begin
-          stash_used[sidx] <= move_swap;
+        if (!(events.stash_remove.valid && 32'(events.stash_remove.sidx) == sidx) && !inserted
+            && move_valid && 32'(move_sidx) == sidx) begin
           stash_key[sidx] <= victim_key;
           stash_data[sidx] <= victim_value;
           stash_from_valid[sidx] <= 1'b1;
@@ -571,5 +603,14 @@ module szp_cuckoo_core
   assign chain_read_sidx = chain_pick;
   assign move_value = stash_data[move_sidx];
   assign parked = cam_valid;
+
+  always_comb begin
+    move_next.valid = decide_move;
+    move_next.swap  = decide_swap;
+    move_next.way   = decide_slot[2];
+    move_next.pos   = decide_slot[1:0];
+    move_next.row   = widen(chain_rows[decide_slot[2]]);
+    move_next.sidx  = chain_sidx;
+  end
 
 endmodule

@@ -36,6 +36,7 @@ module szp_cuckoo_writes
 
     // Removals waiting for a free write port
     output logic [CAM_DEPTH-1:0] cam_valid,
+    output logic [CAM_DEPTH-1:0] cam_valid_next,
     output logic [CAM_DEPTH-1:0] cam_way,
     output logic [CAM_DEPTH-1:0][1:0] cam_pos,
     output logic [CAM_DEPTH-1:0][ROW_W-1:0] cam_row
@@ -163,13 +164,17 @@ module szp_cuckoo_writes
   end
 
   // Update parked removals
+  always_comb begin
+    cam_valid_next = cam_valid & ~cam_superseded & ~cam_drain;
+    if (cam_add && cam_free_found) cam_valid_next[cam_free] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       cam_valid <= '0;
     end else begin
-      cam_valid <= cam_valid & ~cam_superseded & ~cam_drain;
+      cam_valid <= cam_valid_next;
       if (cam_add && cam_free_found) begin
-        cam_valid[cam_free] <= 1'b1;
         cam_way[cam_free]   <= remove_event.way;
         cam_pos[cam_free]   <= remove_event.pos;
         cam_row[cam_free]   <= remove_event.row[ROW_W-1:0];

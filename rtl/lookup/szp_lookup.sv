@@ -70,6 +70,7 @@ module szp_lookup
       .look_key    (slot.ord.instrument),
       .result_hit  (lookup.ord_instr_hit),
       .result_value(lookup.ord_instr_index),
+      .result_value_ahead(lookup.ord_instr_index_ahead),
       .req_valid   (cmd.req_valid),
       .req_ready   (cmd.req_ready),
       .req_op      (cmd.req_op),

@@ -72,6 +72,7 @@ module szp_lookup_ai
   logical_t [1:0][LEDGER:3] stage_logic;
   track_t [1:0][LAST-1:3] stage_track;
   target_t [1:0][LAST:LEDGER] stage_plan;
+  target_t [1:0][LAST:LEDGER] plan_next;
   logic [LEDGER:LEDGER] stage_exe_full;
   logic [1:0][LAST:LEDGER+1][VALUE_W-1:0] stage_value;
   logic [LAST:LEDGER+1] stage_free;
@@ -103,6 +104,9 @@ module szp_lookup_ai
   logic [STASH_DEPTH-1:0][KEY_W-1:0] unused_stash_keys;
   logic [VALUE_W-1:0] unused_move_value;
   logic [PARK_DEPTH-1:0] parked;
+  move_event_t move_next;
+  logic [STASH_DEPTH-1:0] stash_valid_next;
+  logic [PARK_DEPTH-1:0] parked_next;
   logic unused_chain_read;
   logic [SIDX_W-1:0] unused_chain_read_sidx;
 
@@ -135,6 +139,8 @@ module szp_lookup_ai
       .init_row         (init_index[$clog2(ROWS)-1:0]),
       .lane_valid       (look_valid),
       .lane_key         (look_key),
+      .lane_take_other  ('0),
+      .lane_other_key   ('0),
       .lane_expect      ('0),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
@@ -160,7 +166,10 @@ module szp_lookup_ai
       .chain_read       (unused_chain_read),
       .chain_read_sidx  (unused_chain_read_sidx),
       .move_value       (unused_move_value),
-      .parked           (parked)
+      .parked           (parked),
+      .move_next        (move_next),
+      .stash_valid_next (stash_valid_next),
+      .parked_next      (parked_next)
   );
 
   szp_lookup_freelist #(
@@ -420,6 +429,8 @@ module szp_lookup_ai
   target_t [1:0] plan_target;
   logic exe_need;
   logic exe_fits;
+  logic exe_full_formed;
+  logic exe_full_early;
   logic [3:0] order_need;
   logic ahead_exe_match_exe;
   logic ahead_exe_match_order;
@@ -539,7 +550,8 @@ module szp_lookup_ai
     plan_target[EXEC] = place_target(exe_pick, plan_stash[EXEC], plan_track[EXEC].rows);
     exe_fits = plan_target[EXEC].valid
         && 32'(free_count) >= 1 + 32'(ledger_exe_alloc) + 32'(ahead_order_need);
-    exe_full = exe_need && !exe_fits;
+    exe_full_formed = exe_need && !exe_fits;
+    exe_full = exe_full_early;
     plan_target[EXEC].valid = plan_target[EXEC].valid && exe_need && !exe_full;
 
     // Order lane, after the execution lane's plan
@@ -598,6 +610,121 @@ module szp_lookup_ai
     plan_target[ORDER].valid = plan_target[ORDER].valid && (|order_need);
   end
 
+  // Form the execution lane's full flag at S+8 from the state that S+9 will find, so that the
+  // flag leaves a register. Every term is the next value of the one used at S+9: the records
+  // one ahead are followed through this cycle's decisions at L, and the table through the
+  // plans of the slot one ahead, the chain move decided now and the parked removals.
+  logic early_hit;
+  logic [1:0] early_ahead_hit;
+  table_events_t early_events;
+  logic [SLOTS-1:0] early_occ;
+  logic early_exe_alloc;
+  logic early_order_need;
+  logic early_match;
+  logic early_need;
+  logic [31:0] early_count;
+  logic [STASH_DEPTH-1:0] early_stash;
+  logic [2:0] early_cycle;
+  logic [LOAD_W-1:0] early_load;
+  logic [SLOTS-1:0] early_free;
+
+  always_comb begin
+    // Only the hit and the occupancy are needed of these
+    /* verilator lint_off UNUSEDSIGNAL */
+    logical_t current;
+    logical_t followed;
+    track_t tracked;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Records at S+9 and L
+    current = stage_logic[EXEC][PLAN-1];
+    current.placed = 1'b0;
+    followed = follow(current, stage_key[EXEC][PLAN-1], accept, ledger_free);
+    early_hit = followed.hit;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      current = stage_logic[lane][PLAN];
+      current.placed = 1'b0;
+      followed = follow(current, stage_key[lane][PLAN], accept, ledger_free);
+      early_ahead_hit[lane] = followed.hit;
+    end
+    early_exe_alloc = stage_valid[EXEC][PLAN] && stage_fill[PLAN] && !early_ahead_hit[EXEC]
+        && !exe_full_early;
+    early_order_need = stage_valid[ORDER][PLAN] && stage_allocates[PLAN]
+        && !(early_ahead_hit[ORDER]
+        || (early_exe_alloc && stage_key[EXEC][PLAN] == stage_key[ORDER][PLAN]));
+    early_match = stage_valid[EXEC][PLAN] && stage_key[EXEC][PLAN] == stage_key[EXEC][PLAN-1];
+    early_need = stage_valid[EXEC][PLAN-1] && exe_fill
+        && ((!early_hit && !(early_exe_alloc && early_match)) || early_match);
+    early_count = 32'(free_count) - 32'(pop_first) - 32'(pop_second) + 32'(push_valid);
+
+    // Free stash entries
+    early_stash = stash_valid_next;
+    for (int unsigned stage = LEDGER; stage <= LAST; stage++) begin
+      for (int unsigned other = 0; other < 2; other++) begin
+        if (plan_next[other][stage].valid && plan_next[other][stage].stash) begin
+          early_stash[plan_next[other][stage].sidx] = 1'b1;
+        end
+      end
+    end
+    early_stash = ~early_stash;
+
+    // Table changes of the next cycle that reach the buckets, without its removal
+    early_events = '0;
+    early_events.move = move_next;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      early_events.write[lane].valid = plan_next[lane][LAST].valid && !plan_next[lane][LAST].stash;
+      early_events.write[lane].way = plan_next[lane][LAST].way;
+      early_events.write[lane].pos = plan_next[lane][LAST].pos;
+      early_events.write[lane].row = plan_next[lane][LAST].row;
+    end
+    tracked = track(track(stage_track[EXEC][PLAN-1], events), early_events);
+    early_occ = tracked.occ;
+
+    // Budget of the next cycle
+    early_cycle[0] = move_next.valid;
+    early_cycle[1] = 1'b0;
+    early_cycle[2] = 1'b0;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (plan_next[lane][LAST].valid && !plan_next[lane][LAST].stash) early_cycle[0] = 1'b1;
+      if (plan_next[lane][LEDGER+1].valid && !plan_next[lane][LEDGER+1].stash) begin
+        early_cycle[1] = 1'b1;
+      end
+      if (plan_next[lane][LEDGER].valid && !plan_next[lane][LEDGER].stash) begin
+        early_cycle[2] = 1'b1;
+      end
+    end
+    early_load = '0;
+    for (int unsigned index = 0; index < PARK_DEPTH; index++) begin
+      early_load = early_load + LOAD_W'(parked_next[index]);
+    end
+    for (int unsigned cycle = 0; cycle < 3; cycle++) begin
+      early_load = early_load + LOAD_W'(early_cycle[cycle]);
+    end
+
+    // Free positions left by the plans ahead
+    early_free = (32'(early_load) < PARK_DEPTH) ? ~early_occ : '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned stage = LEDGER; stage < LAST; stage++) begin
+        for (int unsigned other = 0; other < 2; other++) begin
+          if (target_hits(
+                  plan_next[other][stage], slot[2], slot[1:0], stage_track[EXEC][PLAN-1].rows[slot[2]]
+              )) begin
+            early_free[slot] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      exe_full_early <= 1'b0;
+    end else begin
+      exe_full_early <= early_need && !((|early_free || |early_stash)
+          && early_count >= 1 + 32'(early_exe_alloc) + 32'(early_order_need));
+    end
+  end
+
   // Advance the start position with every new placement
   always_ff @(posedge clk) begin
     if (rst) plan_start <= '0;
@@ -605,19 +732,23 @@ module szp_lookup_ai
   end
 
   // Keep plans and allocations
+  always_comb begin
+    plan_next[EXEC][LEDGER] = plan_target[EXEC];
+    plan_next[ORDER][LEDGER] = plan_target[ORDER];
+    plan_next[EXEC][LEDGER+1] = stage_plan[EXEC][LEDGER];
+    plan_next[EXEC][LEDGER+1].valid = ledger_exe_alloc && !ledger_free;
+    plan_next[ORDER][LEDGER+1] = stage_plan[ORDER][LEDGER];
+    plan_next[ORDER][LEDGER+1].valid = accept && ledger_order_need;
+    plan_next[EXEC][LAST] = stage_plan[EXEC][LAST-1];
+    plan_next[ORDER][LAST] = stage_plan[ORDER][LAST-1];
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       stage_plan <= '0;
       stage_free <= '0;
     end else begin
-      stage_plan[EXEC][LEDGER] <= plan_target[EXEC];
-      stage_plan[ORDER][LEDGER] <= plan_target[ORDER];
-      stage_plan[EXEC][LEDGER+1] <= stage_plan[EXEC][LEDGER];
-      stage_plan[EXEC][LEDGER+1].valid <= ledger_exe_alloc && !ledger_free;
-      stage_plan[ORDER][LEDGER+1] <= stage_plan[ORDER][LEDGER];
-      stage_plan[ORDER][LEDGER+1].valid <= accept && ledger_order_need;
-      stage_plan[EXEC][LAST] <= stage_plan[EXEC][LAST-1];
-      stage_plan[ORDER][LAST] <= stage_plan[ORDER][LAST-1];
+      stage_plan <= plan_next;
       stage_free[LEDGER+1] <= ledger_free && !ledger_exe_alloc;
       stage_free[LAST] <= stage_free[LAST-1];
     end

@@ -97,7 +97,6 @@ module szp_lookup_coid
   logic [STASH_DEPTH-1:0][VALUE_W-1:0] stash_value;
   logic [STASH_DEPTH-1:0][KEY_W-1:0] stash_keys;
   logic lane_valid;
-  logic [KEY_W-1:0] lane_key;
   logic unused_chain_idle;
   logic [VALUE_W-1:0] move_value;
   logic unused_move_value;
@@ -159,6 +158,10 @@ module szp_lookup_coid
   logic [HANDLE_INDEX_W-1:0] queue_push_index;
   logic [GEN_W-1:0] queue_push_generation;
 
+  move_event_t unused_move_next;
+  logic [STASH_DEPTH-1:0] unused_stash_valid_next;
+  logic [PARK_DEPTH-1:0] unused_parked_next;
+
   szp_cuckoo_core #(
       .KEY_W(KEY_W),
       .VALUE_W(VALUE_W),
@@ -173,7 +176,9 @@ module szp_lookup_coid
       .init_valid       (init_valid && 32'(init_index) < ROWS),
       .init_row         (init_index[ROW_W-1:0]),
       .lane_valid       (lane_valid),
-      .lane_key         (lane_key),
+      .lane_key         (look_key),
+      .lane_take_other  (!look_valid),
+      .lane_other_key   (retry_entry[retry_head].key),
       .lane_expect      (retry_stage[1].value),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
@@ -199,7 +204,10 @@ module szp_lookup_coid
       .chain_read       (chain_read),
       .chain_read_sidx  (chain_read_sidx),
       .move_value       (move_value),
-      .parked           (parked)
+      .parked           (parked),
+      .move_next        (unused_move_next),
+      .stash_valid_next (unused_stash_valid_next),
+      .parked_next      (unused_parked_next)
   );
 
   szp_lookup_coid_location #(
@@ -263,7 +271,6 @@ module szp_lookup_coid
     end
     retry_issue = (|retry_valid) && !look_valid && !delete_request && !init_valid;
     lane_valid = look_valid || retry_issue;
-    lane_key = look_valid ? look_key : retry_entry[retry_head].key;
   end
 
   // Whether a retry not yet visible in the table covers a lookup result

@@ -21,9 +21,10 @@ module szp_lookup_instr
     input logic look_valid,
     input logic [KEY_W-1:0] look_key,
 
-    // Lookup result at S+3
+    // Lookup result at S+3, and its value a cycle ahead
     output logic result_hit,
     output logic [VALUE_W-1:0] result_value,
+    output logic [VALUE_W-1:0] result_value_ahead,
 
     // Commands
     input logic req_valid,
@@ -67,7 +68,6 @@ module szp_lookup_instr
 
   // Core
   logic lane_valid;
-  logic [KEY_W-1:0] lane_key;
   logic core_result_valid;
   logic core_result_hit;
   logic unused_result_expected;
@@ -90,7 +90,10 @@ module szp_lookup_instr
 
   // Share the read port with commands when no order looks up
   assign lane_valid = look_valid || state == CMD_LOOKUP;
-  assign lane_key   = look_valid ? look_key : command_id;
+
+  move_event_t unused_move_next;
+  logic [STASH_DEPTH-1:0] unused_stash_valid_next;
+  logic [3:0] unused_parked_next;
 
   szp_cuckoo_core #(
       .KEY_W(KEY_W),
@@ -105,7 +108,9 @@ module szp_lookup_instr
       .init_valid       (init_valid && 32'(init_index) < ROWS),
       .init_row         (init_index[ROW_W-1:0]),
       .lane_valid       (lane_valid),
-      .lane_key         (lane_key),
+      .lane_key         (look_key),
+      .lane_take_other  (!look_valid),
+      .lane_other_key   (command_id),
       .lane_expect      ('0),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
@@ -131,8 +136,13 @@ module szp_lookup_instr
       .chain_read       (unused_chain_read),
       .chain_read_sidx  (unused_chain_read_sidx),
       .move_value       (unused_move_value),
-      .parked           (unused_parked)
+      .parked           (unused_parked),
+      .move_next        (unused_move_next),
+      .stash_valid_next (unused_stash_valid_next),
+      .parked_next      (unused_parked_next)
   );
+
+  assign result_value_ahead = core_result_value;
 
   // Return order lookups at S+3
   always_ff @(posedge clk) begin

@@ -19,7 +19,9 @@ module szp_lookup_ai_chk
     input logic [1:0][AI_INDEX_W-1:0] write_index,
     input logic [COUNT_W-1:0] free_count,
     input logic park_add,
-    input logic park_room
+    input logic park_room,
+    input logic exe_full,
+    input logic exe_full_formed
 );
 
   // A free names the pair of the slot's execution lane
@@ -48,6 +50,10 @@ module szp_lookup_ai_chk
         write_valid[lane] |-> 32'(write_index[lane]) < NUM_HANDLES);
   end
 
+  // The full flag formed a cycle early matches the one the plans find
+  assert property (@(posedge clk) disable iff (rst) exe_full == exe_full_formed)
+  else $error("szp_lookup_ai: full flag %0b formed early, %0b at S+9", exe_full, exe_full_formed);
+
 endmodule
 
 bind szp_lookup_ai szp_lookup_ai_chk #(
@@ -67,5 +73,7 @@ bind szp_lookup_ai szp_lookup_ai_chk #(
     .write_index(write_index),
     .free_count (free_count),
     .park_add   (u_core.u_writes.cam_add),
-    .park_room  (u_core.u_writes.cam_free_found)
+    .park_room  (u_core.u_writes.cam_free_found),
+    .exe_full   (exe_full),
+    .exe_full_formed(exe_full_formed)
 );

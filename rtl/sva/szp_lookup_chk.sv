@@ -24,7 +24,9 @@ module szp_lookup_chk
     input logic order_look,
     input logic [TYPE_W-1:0] order_type,
     input logic coid_plan,
-    input logic ai_allocate
+    input logic ai_allocate,
+    input logic [INSTRUMENT_INDEX_W-1:0] instr_index,
+    input logic [INSTRUMENT_INDEX_W-1:0] instr_index_ahead
 );
 
   localparam int unsigned INIT_CYCLES = NUM_HANDLES + 4;
@@ -95,6 +97,11 @@ module szp_lookup_chk
   assert property (@(posedge clk) disable iff (rst)
       exe_write_valid |-> 32'(exe_write_index) < NUM_HANDLES);
 
+  // The instrument index given a cycle ahead is the one the lane returns next
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> instr_index == $past(
+      instr_index_ahead
+  ));
+
 endmodule
 
 bind szp_lookup szp_lookup_chk #(
@@ -118,5 +125,7 @@ bind szp_lookup szp_lookup_chk #(
     .order_look      (order_look),
     .order_type      (slot.ord.msg_type),
     .coid_plan       (u_coid.stage_plan[szp_pkg::STAGE_LEDGER].valid),
-    .ai_allocate     (u_ai.pop_second)
+    .ai_allocate     (u_ai.pop_second),
+    .instr_index     (lookup.ord_instr_index),
+    .instr_index_ahead(lookup.ord_instr_index_ahead)
 );
