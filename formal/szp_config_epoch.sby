@@ -5,7 +5,7 @@ reads_induction
 
 [options]
 stamp: mode prove
-stamp: depth 8
+stamp: depth 10
 reads: mode bmc
 reads: depth 20
 reads_induction: mode prove

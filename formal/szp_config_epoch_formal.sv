@@ -290,6 +290,8 @@ module szp_config_epoch_formal
     instrument_limits.rd_en = instrument_pending[INSTRUMENT_READ_DELAY-1];
     instrument_limits.rd_index = instrument_pending_index[INSTRUMENT_READ_DELAY-1];
     instrument_limits.rd_epoch = instrument_epoch[INSTRUMENT_READ_DELAY-1];
+    instrument_limits.ahead_en = instrument_pending[INSTRUMENT_READ_DELAY-2];
+    instrument_limits.ahead_index = instrument_pending_index[INSTRUMENT_READ_DELAY-2];
   end
 
   always_ff @(posedge clk) begin

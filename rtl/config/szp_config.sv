@@ -96,6 +96,9 @@ module szp_config
   logic [LIMIT_ENTRY_W-1:0] stored_data[4][2];
   logic [3:0] table_busy;
 
+  // Tables read ahead by their reader, from register copies
+  localparam logic [3:0] TABLES_AHEAD = 4'b0010;
+
   szp_limit_read_if #(.INDEX_W(16)) global_limits (.clk(clk));
 
   assign init_busy = |table_busy;
@@ -185,7 +188,8 @@ module szp_config
   szp_config_stage #(
       .NUM_SESSIONS(NUM_SESSIONS),
       .NUM_ACCOUNTS(NUM_ACCOUNTS),
-      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .TABLES_AHEAD(TABLES_AHEAD)
   ) u_stage (
       .clk(clk),
       .rst(rst),
@@ -232,7 +236,8 @@ module szp_config
 
   szp_config_limit_table #(
       .DEPTH(NUM_INSTRUMENTS),
-      .STORED_W(INSTRUMENT_STORED_W)
+      .STORED_W(INSTRUMENT_STORED_W),
+      .READ_AHEAD(TABLES_AHEAD[TABLE_INSTRUMENT])
   ) u_instrument (
       .clk(clk),
       .rst(rst),
@@ -271,6 +276,8 @@ module szp_config
   // Share the global entry between the static checks and the rate buckets
   assign global_limits.rd_en = static_global_limits.rd_en || rate_global_limits.rd_en;
   assign global_limits.rd_index = '0;
+  assign global_limits.ahead_en = 1'b0;
+  assign global_limits.ahead_index = '0;
   assign global_limits.rd_epoch = rate_global_limits.rd_en ? rate_global_limits.rd_epoch
       : static_global_limits.rd_epoch;
   assign static_global_limits.rd_data = global_limits.rd_data;

@@ -5,6 +5,8 @@ module szp_config_limit_table
 #(
     parameter int unsigned DEPTH = 4096,
     parameter int unsigned STORED_W = LIMIT_ENTRY_W,
+    // Pipeline reads come a cycle ahead on ahead_en and ahead_index
+    parameter bit READ_AHEAD = 1'b0,
     localparam int unsigned RAM_DEPTH = (DEPTH < 2) ? 2 : DEPTH,
     localparam int unsigned ADDR_W = $clog2(RAM_DEPTH)
 ) (
@@ -34,6 +36,7 @@ module szp_config_limit_table
 
   logic [ADDR_W-1:0] sweep_index;
   logic [ADDR_W-1:0] read_index;
+  logic read_enable;
   logic ram_enable[2];
   logic ram_write[2];
   logic [ADDR_W-1:0] ram_index;
@@ -55,16 +58,19 @@ module szp_config_limit_table
     end
   end
 
-  // Pipeline reads always win; staging takes a cycle without one
-  assign read_index   = (DEPTH < 2) ? '0 : read.rd_index[ADDR_W-1:0];
-  assign access_grant = access_request && !read.rd_en && !init_busy;
+  // Pipeline reads always win; staging takes a cycle without one. A table that reads
+  // ahead takes every access a cycle after it is presented, the staging engine's too.
+  assign read_enable  = READ_AHEAD ? read.ahead_en : read.rd_en;
+  assign read_index   = (DEPTH < 2) ? '0 : READ_AHEAD ? read.ahead_index[ADDR_W-1:0]
+      : read.rd_index[ADDR_W-1:0];
+  assign access_grant = access_request && !read_enable && !init_busy;
 
   always_comb begin
-    ram_index = read.rd_en ? read_index : access_index;
+    ram_index = read_enable ? read_index : access_index;
     ram_write_row.tag = access_tag;
     ram_write_row.data = access_data;
     for (int v = 0; v < 2; v++) begin
-      ram_enable[v] = read.rd_en || access_grant;
+      ram_enable[v] = read_enable || access_grant;
       ram_write[v]  = access_grant && access_write && access_version == 1'(v);
     end
     if (init_busy) begin
@@ -80,7 +86,8 @@ module szp_config_limit_table
   for (genvar v = 0; v < 2; v++) begin : g_version
     szp_ram_1rw #(
         .DEPTH(RAM_DEPTH),
-        .WIDTH(ROW_W)
+        .WIDTH(ROW_W),
+        .READ_AHEAD(READ_AHEAD)
     ) u_ram (
         .clk(clk),
         .rst(rst),
@@ -114,7 +121,7 @@ module szp_config_limit_table
     read.rd_data <= read_data;
   end
 
-  // Raw rows for the staging engine, valid the cycle after a granted read
+  // Raw rows for the staging engine, valid the cycle after a granted read reaches the RAMs
   always_comb begin
     for (int v = 0; v < 2; v++) begin
       stored_tag[v] = ram_read_row[v].tag;

@@ -5,7 +5,9 @@ module szp_config_stage
 #(
     parameter int unsigned NUM_SESSIONS = 4,
     parameter int unsigned NUM_ACCOUNTS = 4096,
-    parameter int unsigned NUM_INSTRUMENTS = 32768
+    parameter int unsigned NUM_INSTRUMENTS = 32768,
+    // Tables whose rows arrive a cycle later, because they take every access a cycle ahead
+    parameter logic [3:0] TABLES_AHEAD = 4'b0000
 ) (
     input logic clk,
     input logic rst,
@@ -45,6 +47,7 @@ module szp_config_stage
     HOLD_WAIT,
     TAG_HIGH,
     FETCH,
+    ARRIVE,
     LATCH,
     DECIDE,
     STORE
@@ -166,7 +169,12 @@ module szp_config_stage
         end
         FETCH: begin
           if (writing && commit) state <= HOLD_WAIT;
-          else if (access_grant[target_table]) state <= LATCH;
+          else if (access_grant[target_table]) begin
+            state <= TABLES_AHEAD[target_table] ? ARRIVE : LATCH;
+          end
+        end
+        ARRIVE: begin
+          state <= (writing && commit) ? HOLD_WAIT : LATCH;
         end
         LATCH: begin
           state <= (writing && commit) ? HOLD_WAIT : DECIDE;

@@ -20,6 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_slot_if.sv" -match "*'exe_launch'
 // limit indices are 16 bits wide while the largest table needs 15
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_rec_if.sv" -match "*'epoch'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_limit_read_if.sv" -match "*'rd_index'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_limit_read_if.sv" -match "*'ahead_index'*"
 
 // Command codes are defined in the interface for both of its sides
 lint_off -rule UNUSEDPARAM -file "*rtl/if/*.sv"

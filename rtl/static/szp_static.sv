@@ -120,6 +120,8 @@ module szp_static
   assign instrument_limits.rd_en = check[3];
   assign instrument_limits.rd_index = lookup.ord_instr_index;
   assign instrument_limits.rd_epoch = epoch_s3;
+  assign instrument_limits.ahead_en = check[2];
+  assign instrument_limits.ahead_index = 16'(lookup.ord_instr_index_ahead);
 
   szp_static_reference #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)

@@ -29,6 +29,10 @@ module szp_config_chk
     input logic staging_hold,
 
     input logic [3:0] read_enable,
+    input logic [3:0] table_read,
+    input logic instrument_ahead_en,
+    input logic [15:0] instrument_ahead_index,
+    input logic [15:0] instrument_index,
     input logic [3:0] access_grant,
     input logic access_write,
     input logic [EPOCH_W-1:0] access_tag,
@@ -92,9 +96,16 @@ module szp_config_chk
       commit
   )));
 
+  // The instrument reader presents each read a cycle ahead as well
+  assert property (@(posedge clk) disable iff (rst) $past(rst) || read_enable[1] == $past(
+      instrument_ahead_en
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+      read_enable[1] && !$past(rst) |-> instrument_index == $past(instrument_ahead_index));
+
   // Staging never takes a pipeline read cycle, and writes only outside the hold
   for (genvar t = 0; t < 4; t++) begin : g_table
-    assert property (@(posedge clk) disable iff (rst) !(access_grant[t] && read_enable[t]));
+    assert property (@(posedge clk) disable iff (rst) !(access_grant[t] && table_read[t]));
     assert property (@(posedge clk) disable iff (rst)
         access_grant[t] && access_write |-> !staging_hold && !commit);
 
@@ -153,6 +164,12 @@ bind szp_config szp_config_chk u_config_chk (
     .read_enable({
       global_limits.rd_en, session_limits.rd_en, instrument_limits.rd_en, account_limits.rd_en
     }),
+    .table_read({
+      u_global.read_enable, u_session.read_enable, u_instrument.read_enable, u_account.read_enable
+    }),
+    .instrument_ahead_en(instrument_limits.ahead_en),
+    .instrument_ahead_index(instrument_limits.ahead_index),
+    .instrument_index(instrument_limits.rd_index),
     .access_grant(access_grant),
     .access_write(access_write),
     .access_tag(access_tag),

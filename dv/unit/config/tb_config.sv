@@ -137,6 +137,9 @@ module tb_config #(
   // Limit table model
   version_t versions[TABLES][int][$];
   request_t requests[TABLES][int];
+  logic instrument_next_enable = 1'b0;
+  int unsigned instrument_next_index;
+
   logic static_reads[int];
   int read_rate;
   int forced_record;
@@ -490,15 +493,30 @@ module tb_config #(
     if (record_done) any_record = 1'b1;
 
     for (int t = 0; t < TABLES; t++) begin
+      // The instrument table takes its reads a cycle ahead, so choose the next cycle's read
+      // now and present the one chosen last cycle
+      int unsigned read_cycle;
+      read_cycle = (t == 1) ? cycle + 1 : cycle;
       enable = records_on && !busy && $urandom_range(0, 99) < read_rate;
-      T = cycle - $urandom_range(1, READ_SPAN);
-      read_epoch = epoch_at(T);
       index = $urandom_range(0, depth_of(t) - 1);
       if (t == 0 && $urandom_range(0, 9) == 0) index = $urandom_range(0, 65535);
-      if (forced_record >= 0 && cycle > forced_record && cycle <= forced_record + int'(READ_SPAN)
-          && !busy) begin
+      if (forced_record >= 0 && read_cycle > forced_record
+          && read_cycle <= forced_record + int'(READ_SPAN) && !busy) begin
         enable = 1'b1;
         index = forced_index[t];
+      end
+      if (t == 1) begin
+        instrument_limits.ahead_en = enable;
+        instrument_limits.ahead_index = INSTRUMENT_INDEX_W'(index);
+        enable = instrument_next_enable;
+        index = instrument_next_index;
+        instrument_next_enable = instrument_limits.ahead_en;
+        instrument_next_index = int'(instrument_limits.ahead_index);
+      end
+      T = cycle - $urandom_range(1, READ_SPAN);
+      read_epoch = epoch_at(T);
+      if (forced_record >= 0 && cycle > forced_record && cycle <= forced_record + int'(READ_SPAN)
+          && enable) begin
         read_epoch = epoch_at(forced_record);
       end
       request = '{index: index, epoch: read_epoch};
