@@ -414,15 +414,17 @@ a linear hash maps a range of accounts times a few instrument IDs onto a
 fraction of the rows, and the positions table then refuses orders far below
 its capacity. The constants are in ``szp_lookup_pkg``.
 
-The hash lies between the slot register and the RAM address at S. Timed on its
-own from a register to a register, the hash of one way takes 937 ps at the slow
-corner before placement (Yosys with the single-pass ABC mapping and OpenSTA,
-without wire load). That leaves about 1.6 ns for the key and row multiplexers,
-the fanout to the macro address pins and their 50 ps setup, so the hash stays
-at S. Through the whole unit, with a quarter of the period taken before the
-slot's ports, the path from the slot's valid bits through the hash to the
-read-bank select of the slot RAMs has +201.8 ps after buffering (see Timing of
-the verdict paths).
+The hash lies between the slot register and the RAM address at S. A lane's
+other key (a keyed retry in the COID table, a command in the instrument table)
+is hashed beside the slot's key and the rows are chosen after both hashes, so
+the slot's valid bits reach the RAM address through one multiplexer only.
+Timed on its own from a register to a register, the hash of one way takes 937
+ps at the slow corner before placement (Yosys with the single-pass ABC mapping
+and OpenSTA, without wire load). That leaves about 1.6 ns for the key and row
+multiplexers, the fanout to the macro address pins and their 50 ps setup, so
+the hash stays at S. Through the whole unit, with a quarter of the period
+taken before the slot's ports, the read enable of the slot RAMs has +382.6 ps
+after buffering and their read address +418.2 ps (see Read address timing).
 
 A set of keys chosen against the hash can still fill both buckets of a key and
 the stash, and an order that needs a new entry is then refused for capacity
@@ -704,6 +706,16 @@ read, registers them, and compares the registered tags with the committed
 epoch in the next cycle. A write then goes into the version that the committed
 epoch does not use, tagged with the committed epoch plus one.
 
+The instrument table takes its pipeline reads a cycle ahead (``ahead_en`` and
+``ahead_index`` of ``szp_limit_read_if``), so its RAMs read from register
+copies, as described under Read address timing. Its ``rd_en``, ``rd_index``,
+``rd_epoch`` and ``rd_data`` keep their timing. The staging engine's access to
+that table is decided against the read presented ahead and reaches the RAMs a
+cycle later, so a write lands a cycle after its grant and the rows of a read
+arrive two cycles after it. The engine waits one more cycle for that table
+before it registers them. The other three tables read in the cycle of the
+read.
+
 The global entry has two readers. The static checks and the rate buckets both
 read it at S with the record's epoch, and ``szp_config`` merges the two reads
 into one. Because the merged read carries one epoch, the checker asserts that
@@ -932,6 +944,16 @@ The plans leave out the removal of their own cycle, so a freed position
 becomes free for them one cycle later, and the removal target no longer
 reaches the execution lane's full flag or the verdict.
 
+The execution lane's full flag (``exe_position_full``) is formed at S+8 and
+registered, so it leaves the lookup from a register at S+9. Every term is the
+value that S+9 will find: the records one ahead are followed through the
+decisions at L, and the table through the plans of the slot one ahead, the
+chain move decided in that cycle, the stash and the parked removals of the
+next cycle. The flag formed at S+9 as before now feeds only
+``szp_lookup_ai_chk``, which asserts that the two agree in every cycle. When
+the flag was formed behind the count of parked removals, it had -34.3 ps into
+``szp_exposure`` in the check between units of ``make synth-units-small``.
+
 The units were synthesized one at a time with the small build's parameters
 (``make synth-unit-small UNIT=<module>``) and timed at the slow corner before
 placement, with a quarter of the period taken outside the unit on every port.
@@ -1024,6 +1046,17 @@ and registered with the removal, and the unit then meets the clock, with
 +102.7 ps after buffering and no failing endpoint (-4,857.7 ps as mapped, on
 the unbuffered nets through the row hash). Its worst path runs from the keyed
 retry's stage valid register to ``lookup.ord_reason``.
+
+With the execution lane's full flag formed at S+8, the unit first had -4.2 ps
+after buffering (7 failing endpoints) in ``make synth-unit-small
+UNIT=szp_lookup``, on paths from ``slot.slot_valid`` through the choice of the
+COID table's key, its row hash and the mask of parked removals to
+``stage1_cam``. With the rows chosen after the hash, the same run has +101.4 ps
+after buffering and no failing endpoint (-4,810.5 ps as mapped). Its worst path
+runs from the COID table's ``core_result_expected`` register to
+``lookup.ord_reason``, the full flag's path from the parked removals to its
+register has +275.7 ps, and ``lookup.exe_position_full`` leaves the unit with
++1,779.9 ps against its quarter of the period.
 
 A run of ``make synth-units-small`` on the tree before the keyed retry's
 compare moved to S+1 gave +76.6 ps after buffering for the unit, so unit runs
@@ -1263,7 +1296,9 @@ RAMs
 
 Every RAM sits behind one of three wrappers: ``szp_ram_1rw``,
 ``szp_ram_1r1w`` and ``szp_ram_2r1w``. Each has a read latency of one cycle and
-no write mask, and a read of the row being written returns the old data. The
+no write mask, and a read of the row being written returns the old data. A
+wrapper built with ``READ_AHEAD`` takes its reads a cycle ahead, as described
+under Macro view, and then has a read latency of two cycles. The
 behavioural models are used in simulation. For synthesis, arrays over 4,096
 bits are tiled from the ASAP7 fakeram and fakeregfile macros.
 
@@ -1288,19 +1323,28 @@ returns the staged row instead. The behaviour at the port is unchanged: the
 read latency is one cycle, a read in the cycle of a write to the same row
 returns the old data, and a read in any later cycle returns the new data.
 
-The read address goes to the tiles in the cycle it is presented, because
-registering it would add a cycle of read latency. Its fanout is therefore the
-reader's, and placement must buffer it within the margin given under Read
-address timing below. The read bank is registered as a one-hot select, with
-one copy for each column of tiles. The read data is an
+A reader that knows its next read a cycle early presents it then, and the
+wrapper, built with ``READ_AHEAD``, registers the read enable, bank and row in
+copies for each group of at most 32 tiles, as it does the write. The tiles
+read from the copies in the next cycle, and the data arrives in the cycle it
+would have arrived if the reader had presented the read there. A plain
+register of the read beside the copies drives only the bank select and the
+forward compare. Without ``READ_AHEAD`` the read address goes to the tiles in
+the cycle it is presented, so its fanout is the reader's, and placement must
+buffer it within the margin given under Read address timing below. The read
+bank is registered as a one-hot select, with one copy for each column of
+tiles. The read data is an
 AND-OR of the tile outputs with that select, with the OR built as a balanced
 tree over the banks, followed by the choice of the forwarded row.
 
 ``szp_ram_1rw`` tiles its array from fakeram macros, which have one port. Its
 write is not staged, because a write delayed by a cycle would take the port
-from the next cycle's read. Its read select and read multiplexer are built as
-in ``szp_ram_1r1w``. The only ``szp_ram_1rw`` of more than 64 tiles is the
-instrument limit table of the large build, with 240 tiles per version.
+from the next cycle's read. With ``READ_AHEAD`` the whole access, write data
+included, is presented a cycle ahead and reaches the tiles from copies, so a
+write lands a cycle after the port sees it. Its read select and read
+multiplexer are built as in ``szp_ram_1r1w``. The only ``szp_ram_1rw`` of more
+than 64 tiles is the instrument limit table of the large build, with 240 tiles
+per version.
 
 .. list-table::
    :header-rows: 1
@@ -1312,19 +1356,20 @@ instrument limit table of the large build, with 240 tiles per version.
    * - ``szp_ram_1r1w``
      - fakeregfile, one array
      - Registered, applied one cycle later and forwarded to a read of its address
-     - Address to the tiles directly, registered one-hot bank select
+     - Address to the tiles directly, or from register copies with ``READ_AHEAD``, registered one-hot bank select
    * - ``szp_ram_2r1w``
      - fakeregfile, one array per read port
      - As ``szp_ram_1r1w``, in both arrays
      - As ``szp_ram_1r1w``, one array per port
    * - ``szp_ram_1rw``
      - fakeram
-     - Applied in the cycle it is presented
+     - Applied in the cycle it is presented, or from register copies a cycle later with ``READ_AHEAD``
      - As ``szp_ram_1r1w``
 
 Every wrapper takes the block reset. In the macro view it clears the staged
-write enables and the staged forward flag, so no row is written from power-up
-state, while the staged address, data and read select copies stay plain flops.
+write enables, the staged forward flag and the copies of a read enable taken
+ahead, so no row is written or read from power-up state, while the staged
+address, data and read select copies stay plain flops.
 A write presented while reset is asserted is dropped in every view, which no
 unit notices because the tables are initialized after reset.
 
@@ -1610,18 +1655,24 @@ pins.
 Read address timing
 ~~~~~~~~~~~~~~~~~~~
 
-The read address is not copied into registers as the write address is,
-because the largest readers form it in the cycle of the read. The order table
-picks its order lane's index at stage 3 from the COID handle that the lookup
-returns, the lookup hashes each lane's key into its rows, and a limit table
-chooses between the pipeline's index and the staging engine's. These readers
-have no register from which copies could be taken. Instead, the read address and read enable pins of every tile must have a
-slack, after OpenROAD's ``repair_design`` and before placement, of at least
-the wire delay of a buffer tree that spans the tiles behind that address. For
-each unit, ``make synth`` prints the worst slack of every kind of macro pin
-after buffering (``raddr_in`` and ``ren_in`` of the fakeregfile tiles,
-``addr_in`` and ``ce_in`` of the fakeram tiles). That figure holds no wire
-delay.
+A read address that reaches many tiles should come from register copies, as
+the write address does. The instrument limit table reads ahead (see Macro
+view): the static checks present its read at S+2 with the instrument index
+that the lookup holds at S+2 (``ord_instr_index_ahead``), and every tile of
+both versions reads from a copy at S+3. The other readers form their address
+in the cycle of the read and have no register from which copies could be
+taken. The order table picks its order lane's index at stage 3 from the COID
+handle that the lookup returns, the lookup hashes each lane's key into its
+rows at S, the account limits are read at S with the account of the slot, and
+the exposure ledger reads its tag tables at L with the row that L writes. The
+ledger's row reads come from registers of ``szp_exposure`` and could read
+ahead once that unit presents them at stage 3, which it does not yet. The read
+address and read enable pins of every tile must then have a slack, after
+OpenROAD's ``repair_design`` and before placement, of at least the wire delay
+of a buffer tree that spans the tiles behind that address. For each unit,
+``make synth`` prints the worst slack of every kind of macro pin after
+buffering (``raddr_in`` and ``ren_in`` of the fakeregfile tiles, ``addr_in``
+and ``ce_in`` of the fakeram tiles). That figure holds no wire delay.
 
 The required slack is estimated as follows. A wire with the flow's signal RC
 (32.3 ohm and 0.173 fF per um), repeated by a ``BUFx12f`` every 100 um, takes
@@ -1709,11 +1760,13 @@ a few buffer delays to spare.
      - 9 of ``fakeregfile_32x46``
      - 50 ps
 
-A unit meets the rule when its worst read address and read enable slack is at
-least the required slack of its largest read address. The runs below are
-unit runs of ``make synth`` or ``make synth-unit-<build>`` at the slow
-corner. A run on an earlier tree is marked so, because the slack of these
-pins depends on the logic that forms the address.
+Every read address needs at least the slack required for the tiles behind it.
+The figure that ``make synth`` prints is the worst of the unit, so a unit whose
+worst figure meets the requirement of its largest address meets the rule for
+all of them. Otherwise each RAM must be looked at on its own. The runs below
+are unit runs of ``make synth`` or ``make synth-unit-<build>`` at the slow
+corner. A run on an earlier tree is marked so, because the slack of these pins
+depends on the logic that forms the address.
 
 .. list-table::
    :header-rows: 1
@@ -1743,7 +1796,17 @@ pins depends on the logic that forms the address.
      - 1,017.5 ps
      - 570 ps
      - met
-   * - ``szp_config``, large
+   * - ``szp_config``, large, instrument table
+     - 2,303.6 ps
+     - 2,255.9 ps
+     - 1,650 ps
+     - met
+   * - ``szp_config``, large, account table
+     - 1,545.6 ps
+     - 1,167.4 ps
+     - 580 ps
+     - met
+   * - ``szp_config``, large, before the instrument table read ahead
      - 1,440.0 ps
      - 1,150.4 ps
      - 1,650 ps
@@ -1758,11 +1821,16 @@ pins depends on the logic that forms the address.
      - not timed
      - 810 ps
      - open
-   * - ``szp_lookup``, small, earlier tree
-     - 180.5 ps
-     - 171.4 ps
+   * - ``szp_lookup``, small
+     - 418.2 ps
+     - 382.6 ps
      - 290 ps
-     - missed by 110 ps on the address and 120 ps on the enable
+     - met
+   * - ``szp_lookup``, small, before the rows were chosen after the hash
+     - 151.0 ps
+     - 150.3 ps
+     - 290 ps
+     - missed by 140 ps
    * - ``szp_kill``, large, before the last ``s_exe`` hold change
      - -38.9 ps
      - 911.7 ps
@@ -1794,9 +1862,20 @@ pins depends on the logic that forms the address.
      - 50 ps
      - met
 
-The large configuration, exposure and kill units miss their margin, and so
-does the small lookup. In the large kill unit the sweep's row address starts
-at the bits of the row that a session holds and fails the clock by itself.
-The exposure ledger takes its position address and read enable straight from
-registers, so they could be copied for groups of tiles as the write address
-is. The lookup and the limit tables form theirs in the cycle of the read.
+The figures of the two configuration tables come from one run of ``make
+synth-unit-large UNIT=szp_config``, which prints 1,545.6 ps and 1,167.4 ps as
+the unit's worst. Those are the account table's, whose 60 tiles need 580 ps.
+Each table was read apart from that run's netlist with an OpenROAD query of
+its pins after the same ``repair_design``, which no make target runs. The
+account table is read at S with the account of the slot, a cycle too late to
+read ahead without moving its data a cycle later.
+
+The large exposure and kill units still miss their margin. In the large kill
+unit the sweep's row address starts at the bits of the row that a session
+holds and fails the clock by itself. The exposure ledger takes its position
+address and read enable straight from registers of ``szp_exposure``, so it can
+read ahead once that unit presents them at stage 3. The small lookup meets its
+margin because each lane hashes its slot key and its other key side by side
+and chooses the rows after the hash, so the slot's valid bits pass only the
+final multiplexer. Its address is still formed in the cycle of the read, and
+the large lookup, which needs 810 ps, has not been timed.

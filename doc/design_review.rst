@@ -230,3 +230,8 @@ case yet.
      - major
      - Every small unit is timed on one tree with the check between units, and the large kill unit is timed. The misses are listed with their paths.
      - ``make synth-units-small``, ``make synth-unit-large UNIT=szp_kill``
+   * - C-18
+     - The read address and read enable of a tiled RAM reached hundreds or thousands of macro pins from logic formed in the read cycle, so the buffer tree that placement must add did not fit. The large configuration unit had 1,150.4 ps on ``ce_in`` against the 1,650 ps its instrument table needs, the large exposure unit 1,210.2 ps against 1,610 ps and the small lookup 171.4 ps against 290 ps.
+     - major
+     - The wrappers can take a read a cycle ahead and drive every tile from a register copy that serves at most 32 tiles. The instrument limit table reads this way, with the lookup's instrument index of S+2, and has 2,255.9 ps. The lookup chooses its rows after the hash, which gives the small build 382.6 ps. The account limits keep their read at S with 1,167.4 ps against the 580 ps their tiles need. The exposure ledger, the order table and the large lookup are still open.
+     - ``ram_behavioural`` and ``ram_macro`` (six shapes read ahead), ``config_*``, ``lookup_*``, ``make synth-unit-large UNIT=szp_config``, ``make synth-unit-small UNIT=szp_lookup``
