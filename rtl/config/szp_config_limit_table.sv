@@ -60,9 +60,14 @@ module szp_config_limit_table
 
   // Pipeline reads always win; staging takes a cycle without one. A table that reads
   // ahead takes every access a cycle after it is presented, the staging engine's too.
-  assign read_enable  = READ_AHEAD ? read.ahead_en : read.rd_en;
-  assign read_index   = (DEPTH < 2) ? '0 : READ_AHEAD ? read.ahead_index[ADDR_W-1:0]
-      : read.rd_index[ADDR_W-1:0];
+  if (READ_AHEAD) begin : g_read_ahead
+    assign read_enable = read.ahead_en;
+    assign read_index  = (DEPTH < 2) ? '0 : read.ahead_index[ADDR_W-1:0];
+  end else begin : g_read_direct
+    assign read_enable = read.rd_en;
+    assign read_index  = (DEPTH < 2) ? '0 : read.rd_index[ADDR_W-1:0];
+  end
+
   assign access_grant = access_request && !read_enable && !init_busy;
 
   always_comb begin

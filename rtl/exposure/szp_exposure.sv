@@ -233,6 +233,8 @@ module szp_exposure
     account_limits.rd_en = slot_in.ord_present;
     account_limits.rd_index = slot_in.ord_account_ok ? slot_in.ord_account : '0;
     account_limits.rd_epoch = slot.ord_epoch;
+    account_limits.ahead_en = 1'b0;
+    account_limits.ahead_index = '0;
   end
 
   // Fill notional from the report, ready at stage 4

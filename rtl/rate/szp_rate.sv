@@ -73,9 +73,13 @@ module szp_rate
   // Read the settings of the record's epoch
   assign session_limits.rd_en = entry.touch;
   assign session_limits.rd_index = 16'(slot.session);
+  assign session_limits.ahead_en = 1'b0;
+  assign session_limits.ahead_index = '0;
   assign session_limits.rd_epoch = slot.ord_epoch;
   assign global_limits.rd_en = entry.touch;
   assign global_limits.rd_index = '0;
+  assign global_limits.ahead_en = 1'b0;
+  assign global_limits.ahead_index = '0;
   assign global_limits.rd_epoch = slot.ord_epoch;
 
   // Session entry bits 63:0 and global entry bits 95:32 hold two settings each

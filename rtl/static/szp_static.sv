@@ -77,6 +77,8 @@ module szp_static
 
   assign global_limits.rd_en = check_s0;
   assign global_limits.rd_index = '0;
+  assign global_limits.ahead_en = 1'b0;
+  assign global_limits.ahead_index = '0;
   assign global_limits.rd_epoch = slot.ord_epoch;
 
   always_ff @(posedge clk) begin
