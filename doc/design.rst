@@ -714,7 +714,7 @@ that table is decided against the read presented ahead and reaches the RAMs a
 cycle later, so a write lands a cycle after its grant and the rows of a read
 arrive two cycles after it. The engine waits one more cycle for that table
 before it registers them. The other three tables read in the cycle of the
-read.
+read, and their readers hold ``ahead_en`` low.
 
 The global entry has two readers. The static checks and the rate buckets both
 read it at S with the record's epoch, and ``szp_config`` merges the two reads
