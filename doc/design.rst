@@ -1056,7 +1056,9 @@ after buffering and no failing endpoint (-4,810.5 ps as mapped). Its worst path
 runs from the COID table's ``core_result_expected`` register to
 ``lookup.ord_reason``, the full flag's path from the parked removals to its
 register has +275.7 ps, and ``lookup.exe_position_full`` leaves the unit with
-+1,779.9 ps against its quarter of the period.
++1,779.9 ps against its quarter of the period. ``make synth-unit-small
+UNIT=szp_exposure`` takes it in with +305.0 ps, so the path between the two
+units is met.
 
 A run of ``make synth-units-small`` on the tree before the keyed retry's
 compare moved to S+1 gave +76.6 ps after buffering for the unit, so unit runs
@@ -1791,9 +1793,9 @@ depends on the logic that forms the address.
      - 1,210.2 ps
      - 1,610 ps
      - missed by 400 ps on the read enable
-   * - ``szp_exposure``, small, earlier tree
-     - 1,734.2 ps
-     - 1,017.5 ps
+   * - ``szp_exposure``, small
+     - 1,734.0 ps
+     - 1,079.8 ps
      - 570 ps
      - met
    * - ``szp_config``, large, instrument table
