@@ -77,6 +77,8 @@ module szp_static
 
   assign global_limits.rd_en = check_s0;
   assign global_limits.rd_index = '0;
+  assign global_limits.ahead_en = 1'b0;
+  assign global_limits.ahead_index = '0;
   assign global_limits.rd_epoch = slot.ord_epoch;
 
   always_ff @(posedge clk) begin
@@ -120,6 +122,8 @@ module szp_static
   assign instrument_limits.rd_en = check[3];
   assign instrument_limits.rd_index = lookup.ord_instr_index;
   assign instrument_limits.rd_epoch = epoch_s3;
+  assign instrument_limits.ahead_en = check[2];
+  assign instrument_limits.ahead_index = 16'(lookup.ord_instr_index_ahead);
 
   szp_static_reference #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
