@@ -73,6 +73,7 @@ module szp_gate #(
 
   // Block busy until every table sweep ends
   logic config_busy;
+  logic config_irq;
   logic lookup_busy;
   logic static_busy;
   logic exposure_busy;
@@ -169,6 +170,9 @@ module szp_gate #(
   assign axil.rready = s_axil_rready;
   assign s_axil_rdata = axil.rdata;
   assign s_axil_rresp = axil.rresp;
+
+  // Hold the interrupt low in reset, as the stream valids are
+  assign irq = config_irq & ~rst;
 
   // Merge readback responses; only the owner of the requested table answers
   assign readback.resp_valid = exposure_readback.resp_valid | order_readback.resp_valid
@@ -503,7 +507,7 @@ module szp_gate #(
       .kill_accounts_waiting(kill_accounts_waiting),
       .units_busy(units_busy),
       .busy(config_busy),
-      .irq(irq),
+      .irq(config_irq),
       .init_busy()
   );
 
