@@ -12,7 +12,8 @@ interface szp_order_exec_if (
   order_half_t rd_order;
   exec_half_t rd_exec;
 
-  // Table writes at L
+  // Table writes at L. The order write takes effect only when the decision
+  // accepts its record.
   order_write_t order_write;
   exec_write_t exec_write;
 

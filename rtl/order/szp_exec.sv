@@ -12,6 +12,7 @@ module szp_exec
 
     szp_slot_if.unit slot,
     szp_lookup_if.user lookup,
+    szp_ledger_if.unit ledger,
     szp_order_exec_if.exec link,
     szp_exec_delta_if.exec delta,
 
@@ -35,7 +36,7 @@ module szp_exec
   /* verilator lint_on UNUSEDSIGNAL */
   order_write_t order_write;
   exec_write_t exec_write;
-  logic [ORDER_LAST:1] accepts;
+  logic [ORDER_LAST:1] accepts_next;
   logic [NOTIONAL_W-1:0] fill_product;
   exec_half_t settled_row;
   exe_rec_t to_stage4;
@@ -46,12 +47,19 @@ module szp_exec
   logic refused_live;
 
   assign of = link.order_fwd;
-  assign order_write = link.order_write;
   assign link.exec_write = exec_write;
 
-  // Accept bits of the order lane by stage
+  // Take the order write only when the decision accepts its record
   always_comb begin
-    for (int s = 1; s <= int'(ORDER_LAST); s++) accepts[s] = of[s].accepted;
+    order_write = link.order_write;
+    order_write.valid = link.order_write.valid && ledger.ord_accept;
+  end
+
+  // Accept bits of the order lane by stage as they stand next cycle
+  always_comb begin
+    accepts_next = '0;
+    accepts_next[STAGE_LEDGER+1] = of[STAGE_LEDGER].valid && ledger.ord_accept;
+    for (int s = STAGE_LEDGER + 2; s <= int'(ORDER_LAST); s++) accepts_next[s] = of[s-1].accepted;
   end
 
   // Decode the report
@@ -200,9 +208,11 @@ module szp_exec
       .settled_row(settled_row)
   );
 
+  // Settle each record with the accept at L as it is registered, so that every copy of the
+  // lane that leaves this unit comes from a register
   assign next[6] = to_stage6;
   assign next[7] = to_stage7;
-  assign next[8] = to_stage8;
+  assign next[8] = settle(to_stage8, 8, accepts_next);
 
   // Carry to L, settling the near request as its accept arrives
   always_comb begin
@@ -219,9 +229,10 @@ module szp_exec
     logic [1:0][1:0] done_filled;
     logic [1:0][QTY_W-1:0] filled_after;
 
-    next[9] = track(settle(ex[8], 8, accepts), order_write, exec_write);
-    next[10] = track(settle(ex[9], 9, accepts), order_write, exec_write);
+    next[9] = track(settle(ex[8], 9, accepts_next), order_write, exec_write);
+    next[10] = track(settle(ex[9], 10, accepts_next), order_write, exec_write);
     next[10].position_full = lookup.exe_position_full;
+    next[10].apply = apply_of(next[10]);
 
     // Compare the report's quantity with both terms a cycle early, on the copy that L will
     // hold, so that no subtract or compare sits between the L register and the L outputs.
@@ -261,18 +272,13 @@ module szp_exec
 
   // Ledger change at stage 8, with the outcome of a replace one or two slots ahead
   always_comb begin
-    // Each step reads only some fields of the record
-    /* verilator lint_off UNUSEDSIGNAL */
-    exe_rec_t rec;
-    /* verilator lint_on UNUSEDSIGNAL */
-    rec = settle(ex[8], 8, accepts);
-    delta.release_notional = ex[8].valid ? rec.released : '0;
-    delta.release_qty = ex[8].valid ? POSITION_W'(rec.release_qty) : '0;
+    delta.release_notional = ex[8].valid ? ex[8].released : '0;
+    delta.release_qty = ex[8].valid ? POSITION_W'(ex[8].release_qty) : '0;
     delta.release_alt_on = '0;
-    delta.release_alt_on[0] = ex[8].valid && rec.near_variant && ex[8].near_distance == 2'd1;
-    delta.release_alt_on[1] = ex[8].valid && rec.near_variant && ex[8].near_distance == 2'd2;
-    delta.release_notional_alt = delta.release_alt_on != '0 ? rec.alt_released : '0;
-    delta.release_qty_alt = delta.release_alt_on != '0 ? POSITION_W'(rec.alt_release_qty) : '0;
+    delta.release_alt_on[0] = ex[8].valid && ex[8].near_variant && ex[8].near_distance == 2'd1;
+    delta.release_alt_on[1] = ex[8].valid && ex[8].near_variant && ex[8].near_distance == 2'd2;
+    delta.release_notional_alt = delta.release_alt_on != '0 ? ex[8].alt_released : '0;
+    delta.release_qty_alt = delta.release_alt_on != '0 ? POSITION_W'(ex[8].alt_release_qty) : '0;
   end
 
   assign delta.apply = ex[8].valid;
@@ -285,7 +291,6 @@ module szp_exec
   // Apply the report at L on the exact state
   szp_exec_apply u_apply (
       .ledger         (ex[10]),
-      .of             (of),
       .exec_write     (exec_write),
       .free_valid     (link.free_valid),
       .free_session   (link.free_session),
@@ -318,19 +323,16 @@ module szp_exec
 
   // Publish the lane for the order table
   always_comb begin
-    // Each step reads only some fields of the record
-    /* verilator lint_off UNUSEDSIGNAL */
-    exe_rec_t rec;
-    /* verilator lint_on UNUSEDSIGNAL */
     for (int s = 1; s <= EXEC_LAST; s++) begin
-      rec = settle(ex[s], s, accepts);
       link.exec_fwd[s].valid = ex[s].valid;
       link.exec_fwd[s].session = ex[s].session;
       link.exec_fwd[s].handle = ex[s].handle;
       link.exec_fwd[s].generation = ex[s].generation;
       link.exec_fwd[s].changed = ex[s].valid && ex[s].changed;
-      link.exec_fwd[s].row = rec.row;
-      link.exec_fwd[s].near_open = (s >= 8) ? rec.near_open : '0;
+      link.exec_fwd[s].row = ex[s].row;
+      link.exec_fwd[s].near_open = (s >= 8) ? ex[s].near_open : '0;
+      link.exec_fwd[s].writes = (s == EXEC_LAST) && ex[s].apply.writes;
+      link.exec_fwd[s].write_term_select = (s == EXEC_LAST) && ex[s].apply.term_after;
       link.exec_fwd[s].alt_closed = ex[s].alt_closed;
       link.exec_fwd[s].choice = ex[s].choice;
       link.exec_fwd[s].reserved_before = ex[s].reserved_before;

@@ -8,7 +8,6 @@ module szp_exec_apply
     // Each step reads only some fields of the records
     /* verilator lint_off UNUSEDSIGNAL */
     input exe_rec_t ledger,
-    input order_fwd_t of[1:ORDER_LAST],
     /* verilator lint_on UNUSEDSIGNAL */
     output exec_write_t exec_write,
     output logic free_valid,
@@ -19,19 +18,9 @@ module szp_exec_apply
     output logic refused_live,
     output logic [ANOMALY_W-1:0] anomaly
 );
-  logic [ORDER_LAST:1] accepts;
-
-  // Accept bits of the order lane by stage
+  // Apply the report at L on the exact state. Liveness, answers, term and the write bit
+  // were formed at stage 9 on the same copy.
   always_comb begin
-    for (int s = 1; s <= int'(ORDER_LAST); s++) accepts[s] = of[s].accepted;
-  end
-
-  // Apply the report at L on the exact state
-  always_comb begin
-    // Each step reads only some fields of the record
-    /* verilator lint_off UNUSEDSIGNAL */
-    exe_rec_t rec;
-    /* verilator lint_on UNUSEDSIGNAL */
     order_half_t order;
     // Each step reads only some fields of the record
     /* verilator lint_off UNUSEDSIGNAL */
@@ -49,16 +38,14 @@ module szp_exec_apply
     logic closed;
     exec_half_t row;
 
-    rec = settle(ledger, 10, accepts);
     order = ledger.copy.order;
     state = derive(order, ledger.copy.exec);
     matched = ledger.valid && ledger.matched && !ledger.reallocated;
-    live = matched && state.live;
+    live = ledger.apply.live;
     filling = live && ledger.is_fill;
-    answers_replace = live && (ledger.is_replaced || ledger.is_replace_rejected)
-        && ledger.replace_pending;
-    answers_cancel = live && ledger.is_cancel_rejected && ledger.cancel_pending;
-    term_after = state.term_select ^ (answers_replace && ledger.is_replaced);
+    answers_replace = ledger.apply.answers_replace;
+    answers_cancel = ledger.apply.answers_cancel;
+    term_after = ledger.apply.term_after;
     done = filling ? ledger.done_filled[term_after] : ledger.done_unfilled[term_after];
     replace_after = order.replace_request ^ state.replace_response ^ answers_replace;
     cancel_after = order.cancel_request ^ state.cancel_response ^ answers_cancel;
@@ -72,11 +59,10 @@ module szp_exec_apply
     row.closed = closed;
     row.filled = filling ? ledger.filled_after : state.filled;
     row.reserve_seen = order.reserve_toggle;
-    row.reserved = rec.row.reserved;
-    row.reserved_qty = rec.row.reserved_qty;
+    row.reserved = ledger.row.reserved;
+    row.reserved_qty = ledger.row.reserved_qty;
 
-    exec_write.valid = live && (ledger.is_fill || ledger.is_close || answers_replace
-        || answers_cancel);
+    exec_write.valid = ledger.apply.writes;
     exec_write.handle = ledger.handle;
     exec_write.row = row;
 

@@ -17,13 +17,6 @@ module szp_exec_release
     output exe_rec_t to_stage8,
     output exec_half_t settled_row
 );
-  logic [ORDER_LAST:1] accepts;
-
-  // Accept bits of the order lane by stage
-  always_comb begin
-    for (int s = 1; s <= int'(ORDER_LAST); s++) accepts[s] = of[s].accepted;
-  end
-
   // Partial products and the reservation before the report at stage 5
   always_comb begin
     exe_rec_t rec;
@@ -43,8 +36,8 @@ module szp_exec_release
     rec.reserved_qty_before = state.reserved_qty;
     for (int j = 5; j >= 3; j--) begin
       if (ex[5].ahead[j] && ex[5+j].valid && ex[5+j].changed) begin
-        rec.reserved_before = settle(ex[5+j], 5 + j, accepts).row.reserved;
-        rec.reserved_qty_before = settle(ex[5+j], 5 + j, accepts).row.reserved_qty;
+        rec.reserved_before = ex[5+j].row.reserved;
+        rec.reserved_qty_before = ex[5+j].row.reserved_qty;
       end
     end
 

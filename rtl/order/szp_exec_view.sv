@@ -16,13 +16,6 @@ module szp_exec_view
     input logic [NOTIONAL_W-1:0] fill_product,
     output exe_rec_t view
 );
-  logic [ORDER_LAST:1] accepts;
-
-  // Accept bits of the order lane by stage
-  always_comb begin
-    for (int s = 1; s <= int'(ORDER_LAST); s++) accepts[s] = of[s].accepted;
-  end
-
   // Build the view
   always_comb begin
     exe_rec_t rec;
@@ -52,7 +45,7 @@ module szp_exec_view
     rec.split = 1'b0;
     for (int j = EXEC_LAST - 3; j >= 1; j--) begin
       if (ex[3].ahead[j] && ex[3+j].valid && ex[3+j].changed) begin
-        ahead_rec = settle(ex[3+j], 3 + j, accepts);
+        ahead_rec = ex[3+j];
         exec = (j == 4) ? settled_row : ahead_rec.row;
         exec_alt = exec;
         rec.split = 1'b0;

@@ -8,7 +8,7 @@ module szp_order_commit
     // Each step reads only some fields of the records
     /* verilator lint_off UNUSEDSIGNAL */
     input ord_rec_t od[1:ORDER_LAST],
-    input exec_write_t exec_write,
+    input exec_fwd_t report,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic accept,
     input logic sweep_busy,
@@ -17,30 +17,30 @@ module szp_order_commit
     input logic [GEN_W-1:0] head_generation,
 
     output logic allocate,
+    output order_write_t order_offer,
     output order_write_t order_write,
     output logic [HANDLE_W-1:0] ctx_handle,
     output logic [GEN_W-1:0] ctx_generation,
     output order_rec_t ctx_matched
 );
-  // Each step reads only some fields of the states
+  // Each step reads only some fields of the state
   /* verilator lint_off UNUSEDSIGNAL */
   order_state_t state_copy;
-  order_state_t state_report;
   /* verilator lint_on UNUSEDSIGNAL */
   logic report_hit;
   logic term_select;
   logic current;
   logic reserve_seen;
 
-  // Take the report of the same slot. The handle compare and the signed prices are
-  // registered at stage 9, so that only the report's valid and row reach L's outputs.
+  // Take the report of the same slot from the execution lane's registers. Its write bit and
+  // term were formed at its stage 9 on the copy that L holds, and a row it writes carries the
+  // order's generation and reservation toggle, so no part of its write at L is needed here.
   always_comb begin
     state_copy = derive(od[10].copy.order, od[10].copy.exec);
-    state_report = derive(od[10].copy.order, exec_write.row);
-    report_hit = exec_write.valid && od[10].exec_same;
-    term_select = report_hit ? state_report.term_select : state_copy.term_select;
-    current = report_hit ? state_report.current : state_copy.current;
-    reserve_seen = report_hit ? exec_write.row.reserve_seen : od[10].copy.exec.reserve_seen;
+    report_hit = report.writes && od[10].exec_same;
+    term_select = report_hit ? report.write_term_select : state_copy.term_select;
+    current = report_hit || state_copy.current;
+    reserve_seen = report_hit ? od[10].copy.order.reserve_toggle : od[10].copy.exec.reserve_seen;
   end
 
   // Write the order half
@@ -81,10 +81,12 @@ module szp_order_commit
     end
 
     allocate = rec.valid && rec.is_new && accept && head_valid;
-    order_write.valid = !sweep_busy && accept && ((rec.valid && rec.is_new) || request);
-    order_write.allocate = rec.is_new;
-    order_write.handle = rec.is_new ? head_handle : rec.handle;
-    order_write.row = row;
+    order_offer.valid = !sweep_busy && ((rec.valid && rec.is_new) || request);
+    order_offer.allocate = rec.is_new;
+    order_offer.handle = rec.is_new ? head_handle : rec.handle;
+    order_offer.row = row;
+    order_write = order_offer;
+    order_write.valid = order_offer.valid && accept;
   end
 
   // Decided order at L and the live order it matched

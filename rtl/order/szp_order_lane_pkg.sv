@@ -7,6 +7,15 @@ package szp_order_lane_pkg;
   localparam int unsigned KEY_LAST = 10;
   localparam int unsigned AHEAD_LAST = 6;
 
+  // What the report at L does, formed a cycle early on the copy that L holds
+  typedef struct packed {
+    logic live;
+    logic answers_replace;
+    logic answers_cancel;
+    logic term_after;
+    logic writes;
+  } apply_t;
+
   // What a report does to its order on one view of it
   typedef struct packed {
     logic live;
@@ -114,6 +123,7 @@ package szp_order_lane_pkg;
     logic [1:0] done_unfilled;
     logic [1:0] done_filled;
     logic [QTY_W-1:0] filled_after;
+    apply_t apply;
   } exe_rec_t;
 
   // Order lane record
@@ -208,11 +218,30 @@ package szp_order_lane_pkg;
         result.release_qty = rec.alt_release_qty;
         result.row.reserved = rec.alt_reserved;
         result.row.reserved_qty = rec.alt_reserved_qty;
+        result.reserved_prior = rec.alt_prior;
+        result.reserved_qty_prior = rec.alt_prior_qty;
       end
       result.near_variant = 1'b0;
     end
     return result;
   endfunction
+
+  // Liveness, answers, term and write of the report on the copy that L holds
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic apply_t apply_of(input exe_rec_t rec);
+    apply_t result;
+    order_state_t state;
+    state = derive(rec.copy.order, rec.copy.exec);
+    result.live = rec.valid && rec.matched && !rec.reallocated && state.live;
+    result.answers_replace = result.live && (rec.is_replaced || rec.is_replace_rejected)
+        && rec.replace_pending;
+    result.answers_cancel = result.live && rec.is_cancel_rejected && rec.cancel_pending;
+    result.term_after = state.term_select ^ (result.answers_replace && rec.is_replaced);
+    result.writes = result.live && (rec.is_fill || rec.is_close || result.answers_replace
+        || result.answers_cancel);
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Liveness, answers and flags of a report at stage 3, from a few state fields
   /* verilator lint_off UNUSEDSIGNAL */

@@ -122,6 +122,8 @@ package szp_order_pkg;
     logic [QTY_W-1:0] leaves_pending;
     logic [NOTIONAL_W-1:0] product_current;
     logic [NOTIONAL_W-1:0] product_pending;
+    logic writes;
+    logic write_term_select;
   } exec_fwd_t;
 
   // Readback response of one handle

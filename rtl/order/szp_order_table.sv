@@ -31,6 +31,7 @@ module szp_order_table
   /* verilator lint_on UNUSEDSIGNAL */
   ord_rec_t next[1:ORDER_LAST];
   ord_rec_t entry;
+  order_write_t order_offer;
   order_write_t order_write;
   exec_write_t exec_write;
 
@@ -284,20 +285,21 @@ module szp_order_table
   // Write the order half at L and name the decided order
   szp_order_commit u_commit (
       .od             (od),
-      .exec_write     (exec_write),
+      .report         (xf[EXEC_LAST]),
       .accept         (ledger.ord_accept),
       .sweep_busy     (sweep_busy),
       .head_valid     (head_valid),
       .head_handle    (head_handle),
       .head_generation(head_generation),
       .allocate       (allocate),
+      .order_offer    (order_offer),
       .order_write    (order_write),
       .ctx_handle     (ctx_handle),
       .ctx_generation (ctx_generation),
       .ctx_matched    (ctx_matched)
   );
 
-  assign link.order_write = order_write;
+  assign link.order_write = order_offer;
   assign ctx.handle = ctx_handle;
   assign ctx.generation = ctx_generation;
   assign ctx.matched = ctx_matched;

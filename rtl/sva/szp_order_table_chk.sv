@@ -21,6 +21,15 @@ module szp_order_table_chk
     input logic exec_write_valid,
     input logic [HANDLE_W-1:0] exec_write_handle,
     input logic exec_write_closed,
+    input logic exec_write_term_select,
+    input logic [GEN_W-1:0] exec_write_generation,
+    input logic exec_write_reserve_seen,
+    input logic report_target,
+    input logic report_same,
+    input logic report_writes,
+    input logic report_term_select,
+    input logic [GEN_W-1:0] report_generation,
+    input logic report_reserve_toggle,
     input logic free_valid,
     input logic [HANDLE_W-1:0] free_handle,
     input logic allocate,
@@ -62,6 +71,18 @@ module szp_order_table_chk
         || reason[0] == REASON_CAPACITY_ORDERS || depends)
     else $error("szp_order_table_chk: combinations differ beyond capacity");
   end
+
+  // The order lane takes the same-slot report's write from its stage-9 registers, so they must
+  // match the write at L
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      report_target && report_same |-> report_writes == exec_write_valid)
+  else $error("szp_order_table_chk: same-slot report write differs from its stage-9 form");
+
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      report_target && report_same && exec_write_valid |-> exec_write_term_select
+      == report_term_select && exec_write_generation == report_generation
+      && exec_write_reserve_seen == report_reserve_toggle)
+  else $error("szp_order_table_chk: same-slot report row differs from the order lane's copy");
 
   // Check table writes
   assert property (@(posedge clk) disable iff (rst || !armed)
@@ -125,6 +146,15 @@ bind szp_order_table szp_order_table_chk #(
     .exec_write_valid    (exec_write.valid),
     .exec_write_handle   (exec_write.handle),
     .exec_write_closed   (exec_write.row.closed),
+    .exec_write_term_select(exec_write.row.term_select),
+    .exec_write_generation(exec_write.row.generation),
+    .exec_write_reserve_seen(exec_write.row.reserve_seen),
+    .report_target       (od[10].valid && od[10].target && !od[10].is_new),
+    .report_same         (od[10].exec_same && exec_write.handle == od[10].handle),
+    .report_writes       (xf[EXEC_LAST].writes),
+    .report_term_select  (xf[EXEC_LAST].write_term_select),
+    .report_generation   (od[10].copy.order.generation),
+    .report_reserve_toggle(od[10].copy.order.reserve_toggle),
     .free_valid          (link.free_valid),
     .free_handle         (link.free_handle),
     .allocate            (allocate),

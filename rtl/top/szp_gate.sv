@@ -382,6 +382,7 @@ module szp_gate #(
       .rst(rst),
       .slot(slot),
       .lookup(lookup),
+      .ledger(ledger),
       .link(order_exec),
       .delta(exec_delta),
       .anomaly(anomaly),

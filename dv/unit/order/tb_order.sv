@@ -133,6 +133,7 @@ module tb_order #(
       .rst     (rst),
       .slot    (slot),
       .lookup  (lookup),
+      .ledger  (ledger),
       .link    (link),
       .delta   (delta),
       .anomaly (anomaly),
