@@ -162,7 +162,7 @@ package szp_order_lane_pkg;
     // Reservation change
     logic [QTY_W-1:0] filled;
     logic [7:0][31:0] products;
-    logic [NOTIONAL_W-1:0] filled_notional;
+    logic [NOTIONAL_W:0] unfilled_notional;
     logic [3:0] reserve_from;
     after_e same_choice;
     logic risk_check;
@@ -272,6 +272,75 @@ package szp_order_lane_pkg;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Two's complement of a price magnitude when its sign is set
+  function automatic logic [PRICE_W-1:0] signed_of(input logic negative,
+                                                   input logic [PRICE_W-1:0] value);
+    return negative ? ~value + 1'b1 : value;
+  endfunction
+
+  // 3:2 compressor in 97 bits
+  function automatic logic [1:0][NOTIONAL_W:0] compress_signed(input logic [NOTIONAL_W:0] a,
+                                                               input logic [NOTIONAL_W:0] b,
+                                                               input logic [NOTIONAL_W:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  // New notional less the sum of the partial products of the fill, in 97 bits so that the
+  // sign is kept. One carry-save tree forms ~(~a + s), which equals a - s.
+  function automatic logic [NOTIONAL_W:0] unfilled_of(input logic [NOTIONAL_W-1:0] product,
+                                                      input logic [7:0][31:0] products);
+    logic [ADDENDS-1:0][NOTIONAL_W-1:0] narrow;
+    logic [ADDENDS-1:0][NOTIONAL_W:0] terms;
+    logic [1:0][NOTIONAL_W:0] first_a;
+    logic [1:0][NOTIONAL_W:0] first_b;
+    logic [1:0][NOTIONAL_W:0] first_c;
+    logic [1:0][NOTIONAL_W:0] second_a;
+    logic [1:0][NOTIONAL_W:0] second_b;
+    logic [1:0][NOTIONAL_W:0] third;
+    logic [1:0][NOTIONAL_W:0] fourth;
+    logic [NOTIONAL_W:0] low;
+    logic [NOTIONAL_W:0] total;
+
+    narrow = product_terms(products);
+    for (int k = 0; k < int'(ADDENDS) - 1; k++) terms[k] = {1'b0, narrow[k]};
+    terms[ADDENDS-1] = ~{1'b0, product};
+
+    // Reduce nine terms to two, then add the low 96 bits in slices and fold in the top bit
+    first_a = compress_signed(terms[0], terms[1], terms[2]);
+    first_b = compress_signed(terms[3], terms[4], terms[5]);
+    first_c = compress_signed(terms[6], terms[7], terms[8]);
+    second_a = compress_signed(first_a[0], first_a[1], first_b[0]);
+    second_b = compress_signed(first_b[1], first_c[0], first_c[1]);
+    third = compress_signed(second_a[0], second_a[1], second_b[0]);
+    fourth = compress_signed(third[0], third[1], second_b[1]);
+    low = add_wide(fourth[0][NOTIONAL_W-1:0], fourth[1][NOTIONAL_W-1:0], 1'b0);
+    total = {fourth[0][NOTIONAL_W] ^ fourth[1][NOTIONAL_W] ^ low[NOTIONAL_W],
+             low[NOTIONAL_W-1:0]};
+    return ~total;
+  endfunction
+
+  // A signed a greater than an unsigned b, from a compare tree that needs no difference
+  function automatic logic greater_of(input logic [NOTIONAL_W:0] a,
+                                      input logic [NOTIONAL_W-1:0] b);
+    logic [127:0] greater;
+    logic [127:0] equal;
+    greater = '0;
+    equal = '1;
+    for (int i = 0; i < int'(NOTIONAL_W); i++) begin
+      greater[i] = a[i] & !b[i];
+      equal[i] = a[i] == b[i];
+    end
+
+    // Merge pairs, the upper half deciding unless it is equal
+    for (int span = 1; span < 128; span = span * 2) begin
+      for (int i = 0; i + span < 128; i += 2 * span) begin
+        greater[i] = greater[i+span] | (equal[i+span] & greater[i]);
+        equal[i] = equal[i+span] & equal[i];
+      end
+    end
+    return !a[NOTIONAL_W] && greater[0];
+  endfunction
 
   // Follow the target through this cycle's writes; an order created in flight with the
   // same key replaces the target

@@ -28,13 +28,13 @@ module szp_order_reserve
     exec_fwd_t same;
     /* verilator lint_on UNUSEDSIGNAL */
     logic same_slot;
-    logic [NOTIONAL_W-1:0] filled_notional;
+    logic [NOTIONAL_W:0] unfilled;
     logic [NOTIONAL_W-1:0] previous;
     logic [QTY_W-1:0] previous_qty;
-    logic [NOTIONAL_W:0] change_previous;
-    logic [NOTIONAL_W:0] change_current;
-    logic [NOTIONAL_W:0] change_pending;
-    logic [NOTIONAL_W:0] change_fresh;
+    logic [NOTIONAL_W-1:0] change_previous;
+    logic [NOTIONAL_W-1:0] change_current;
+    logic [NOTIONAL_W-1:0] change_pending;
+    logic [NOTIONAL_W-1:0] change_fresh;
     logic [NOTIONAL_W-1:0] change;
     logic increase;
     logic increase_previous;
@@ -66,29 +66,30 @@ module szp_order_reserve
       end
     end
 
-    // Candidate changes for each outcome of the report in the same slot
-    filled_notional = od[7].filled_notional;
-    change_previous = change_of(od[7].product, filled_notional, previous);
-    change_current = change_of(od[7].product, filled_notional, xf[7].product_current);
-    change_pending = change_of(od[7].product, filled_notional, xf[7].product_pending);
-    change_fresh = change_of(od[7].product, previous, '0);
+    // Candidate changes for each outcome of the report in the same slot. The new notional
+    // less the filled notional was formed at stage 6, so each change is one subtract, and
+    // its increase test is a compare beside it rather than a zero test after it.
+    unfilled = od[7].unfilled_notional;
+    change_previous = subtract_wide(unfilled[NOTIONAL_W-1:0], previous);
+    change_current = subtract_wide(unfilled[NOTIONAL_W-1:0], xf[7].product_current);
+    change_pending = subtract_wide(unfilled[NOTIONAL_W-1:0], xf[7].product_pending);
+    change_fresh = subtract_wide(od[7].product, previous);
+    increase_previous = greater_of(unfilled, previous);
+    increase_current = greater_of(unfilled, xf[7].product_current);
+    increase_pending = greater_of(unfilled, xf[7].product_pending);
+    increase_fresh = greater_of({1'b0, od[7].product}, previous);
 
     same = xf[7];
     same_slot = od[7].reserve_from[0];
-    new_notional = od[7].switched ? od[7].product : subtract_wide(od[7].product, filled_notional);
+    new_notional = od[7].switched ? od[7].product : unfilled[NOTIONAL_W-1:0];
 
-    // Test each candidate for an increase beside the compare that picks one
-    increase_previous = is_increase(change_previous);
-    increase_current = is_increase(change_current);
-    increase_pending = is_increase(change_pending);
-    increase_fresh = is_increase(change_fresh);
-
-    change = change_previous[NOTIONAL_W-1:0];
+    // Pick one candidate
+    change = change_previous;
     increase = increase_previous;
     prior = previous;
     prior_qty = previous_qty;
     if (od[7].switched) begin
-      change   = change_fresh[NOTIONAL_W-1:0];
+      change   = change_fresh;
       increase = increase_fresh;
     end else if (same_slot) begin
       prior = notional_after(od[7].same_choice, same.reserved_before, same.product_current,
@@ -97,20 +98,20 @@ module szp_order_reserve
                                  same.leaves_current, same.leaves_pending);
       case (od[7].same_choice)
         AFTER_CURRENT: begin
-          change   = change_current[NOTIONAL_W-1:0];
+          change   = change_current;
           increase = increase_current;
         end
         AFTER_LARGER: begin
           if (at_least(same.product_current, same.product_pending)) begin
-            change   = change_current[NOTIONAL_W-1:0];
+            change   = change_current;
             increase = increase_current;
           end else begin
-            change   = change_pending[NOTIONAL_W-1:0];
+            change   = change_pending;
             increase = increase_pending;
           end
         end
         default: begin
-          change   = change_previous[NOTIONAL_W-1:0];
+          change   = change_previous;
           increase = increase_previous;
         end
       endcase
@@ -161,10 +162,5 @@ module szp_order_reserve
     end
     to_stage8 = rec;
   end
-
-  // A change that is positive and not zero
-  function automatic logic is_increase(input logic [NOTIONAL_W:0] difference);
-    return !difference[NOTIONAL_W] && difference[NOTIONAL_W-1:0] != '0;
-  endfunction
 
 endmodule

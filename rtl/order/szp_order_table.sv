@@ -163,6 +163,7 @@ module szp_order_table
     // Each step reads only some fields of the record
     /* verilator lint_off UNUSEDSIGNAL */
     ord_rec_t rec;
+    order_state_t state;
     /* verilator lint_on UNUSEDSIGNAL */
     next[1] = follow(entry, 0, order_write, exec_write);
     next[2] = follow(od[1], 1, order_write, exec_write);
@@ -201,32 +202,38 @@ module szp_order_table
       rec.ahead[j] = xf[4+j].valid && xf[4+j].handle == od[4].handle && !od[4].switched;
     end
     next[5] = follow(rec, 4, order_write, exec_write);
+
+    // Take the fill of the copy or of a report one to five slots ahead a cycle early. Their
+    // changed bit and fill are settled from their stage 5, so only the report of the same
+    // slot is left for stage 5.
+    state = derive(next[5].copy.order, next[5].copy.exec);
+    next[5].filled = state.filled;
+    for (int j = int'(AHEAD_LAST) - 1; j >= 1; j--) begin
+      if (next[5].ahead[j] && xf[4+j].changed) next[5].filled = xf[4+j].row.filled;
+    end
+    if (next[5].switched) next[5].filled = '0;
   end
 
-  // Stages 5 and 6: cumulative fill and its product with the new price, so that stage 7
-  // holds only the subtracts
+  // Stages 5 and 6: cumulative fill, its product with the new price and the new notional
+  // less that product, so that stage 7 holds only one subtract per candidate
   always_comb begin
     // Each step reads only some fields of the record
     /* verilator lint_off UNUSEDSIGNAL */
     ord_rec_t rec;
     /* verilator lint_on UNUSEDSIGNAL */
-    // Each step reads only some fields of the record
-    /* verilator lint_off UNUSEDSIGNAL */
-    order_state_t state;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic same_fill;
 
+    // Multiply both fills and select after the multipliers, because the fill of the same
+    // slot's report arrives from the execution lane in this stage
     rec = follow(od[5], 5, order_write, exec_write);
-    state = derive(od[5].copy.order, od[5].copy.exec);
-    rec.filled = state.filled;
-    for (int j = int'(AHEAD_LAST) - 1; j >= 0; j--) begin
-      if (od[5].ahead[j] && !od[5].switched && xf[5+j].changed) rec.filled = xf[5+j].row.filled;
-    end
-    if (od[5].switched) rec.filled = '0;
-    rec.products = partial_products(od[5].magnitude, rec.filled);
+    same_fill = od[5].ahead[0] && !od[5].switched && xf[5].changed;
+    rec.filled = same_fill ? xf[5].row.filled : od[5].filled;
+    rec.products = same_fill ? partial_products(od[5].magnitude, xf[5].row.filled)
+        : partial_products(od[5].magnitude, od[5].filled);
     next[6] = rec;
 
     rec = follow(od[6], 6, order_write, exec_write);
-    rec.filled_notional = product_sum(od[6].products);
+    rec.unfilled_notional = unfilled_of(od[6].product, od[6].products);
 
     // Pick the report that sets the reservation a cycle early. A report's changed bit and
     // choice do not move after its stage 5, so stage 7 starts from registers and only the
@@ -265,13 +272,20 @@ module szp_order_table
 
   // Stage 9 and L
   always_comb begin
+    logic took_write;
+
     next[10] = follow(od[9], 9, order_write, exec_write);
 
-    // Compare with the report of the slot and sign both prices a cycle before L
+    // Compare with the report of the slot and sign both prices a cycle before L. The prices
+    // of the held copy and of the row written at L are signed side by side, and the accept
+    // only selects one.
     next[10].exec_same = xf[9].handle == next[10].handle;
+    took_write = order_write.valid && ((od[9].key_new[KEY_LAST-9] && order_write.allocate)
+        || (od[9].target && order_write.handle == od[9].handle));
     for (int t = 0; t < 2; t++) begin
-      next[10].signed_price[t] = next[10].copy.order.negative[t]
-          ? ~next[10].copy.order.terms[t].magnitude + 1'b1 : next[10].copy.order.terms[t].magnitude;
+      next[10].signed_price[t] = took_write
+          ? signed_of(order_offer.row.negative[t], order_offer.row.terms[t].magnitude)
+          : signed_of(od[9].copy.order.negative[t], od[9].copy.order.terms[t].magnitude);
     end
     next[11] = follow(od[10], 10, order_write, exec_write);
     next[11].accepted = od[10].valid && ledger.ord_accept;
