@@ -18,6 +18,7 @@ module szp_order_commit
 
     output logic allocate,
     output order_write_t order_offer,
+    output logic [1:0][PRICE_W-1:0] offer_price,
     output order_write_t order_write,
     output logic [HANDLE_W-1:0] ctx_handle,
     output logic [GEN_W-1:0] ctx_generation,
@@ -81,6 +82,18 @@ module szp_order_commit
     end
 
     allocate = rec.valid && rec.is_new && accept && head_valid;
+    // Sign the held and the new prices before the terms are placed, so that the term of the
+    // same slot's report, which arrives from the execution lane, only selects among them
+    for (int t = 0; t < 2; t++) begin
+      offer_price[t] = signed_of(rec.copy.order.negative[t], rec.copy.order.terms[t].magnitude);
+    end
+    if (rec.is_new) begin
+      offer_price[0] = signed_of(rec.negative, rec.magnitude);
+      offer_price[1] = '0;
+    end else if (!rec.is_cancel) begin
+      offer_price[!term_select] = signed_of(rec.negative, rec.magnitude);
+    end
+
     order_offer.valid = !sweep_busy && ((rec.valid && rec.is_new) || request);
     order_offer.allocate = rec.is_new;
     order_offer.handle = rec.is_new ? head_handle : rec.handle;

@@ -32,6 +32,7 @@ module szp_order_table
   ord_rec_t next[1:ORDER_LAST];
   ord_rec_t entry;
   order_write_t order_offer;
+  logic [1:0][PRICE_W-1:0] offer_price;
   order_write_t order_write;
   exec_write_t exec_write;
 
@@ -283,8 +284,7 @@ module szp_order_table
     took_write = order_write.valid && ((od[9].key_new[KEY_LAST-9] && order_write.allocate)
         || (od[9].target && order_write.handle == od[9].handle));
     for (int t = 0; t < 2; t++) begin
-      next[10].signed_price[t] = took_write
-          ? signed_of(order_offer.row.negative[t], order_offer.row.terms[t].magnitude)
+      next[10].signed_price[t] = took_write ? offer_price[t]
           : signed_of(od[9].copy.order.negative[t], od[9].copy.order.terms[t].magnitude);
     end
     next[11] = follow(od[10], 10, order_write, exec_write);
@@ -307,6 +307,7 @@ module szp_order_table
       .head_generation(head_generation),
       .allocate       (allocate),
       .order_offer    (order_offer),
+      .offer_price    (offer_price),
       .order_write    (order_write),
       .ctx_handle     (ctx_handle),
       .ctx_generation (ctx_generation),
