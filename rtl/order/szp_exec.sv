@@ -216,18 +216,23 @@ module szp_exec
 
   // Carry to L, settling the near request as its accept arrives
   always_comb begin
-    // Each step reads only some fields of the state
+    // Each step reads only some fields of the state and the execution half
     /* verilator lint_off UNUSEDSIGNAL */
     order_state_t state;
+    exec_half_t exec;
     /* verilator lint_on UNUSEDSIGNAL */
-    order_half_t order[2];
     logic written;
+    logic current;
+    logic covered;
+    logic [QTY_W-1:0] fill_before;
+    logic [QTY_W:0] reach;
+    logic [QTY_W:0] quantity;
     logic [QTY_W-1:0] leaves;
     logic [QTY_W-1:0] leaves_filled;
-    logic [1:0][1:0] exceeds_leaves;
-    logic [1:0][1:0] done_unfilled;
-    logic [1:0][1:0] done_filled;
-    logic [1:0][QTY_W-1:0] filled_after;
+    logic [2:0][1:0] exceeds_leaves;
+    logic [2:0][1:0] done_unfilled;
+    logic [2:0][1:0] done_filled;
+    logic [2:0][QTY_W-1:0] filled_after;
 
     next[9] = track(settle(ex[8], 9, accepts_next), order_write, exec_write);
     next[10] = track(settle(ex[9], 10, accepts_next), order_write, exec_write);
@@ -236,26 +241,44 @@ module szp_exec
 
     // Compare the report's quantity with both terms a cycle early, on the copy that L will
     // hold, so that no subtract or compare sits between the L register and the L outputs.
-    // The order row written at L arrives late, so the compares are made on the held order
-    // half and on that row alike, and the handle match picks one after them.
-    order[0] = ex[9].copy.order;
-    order[1] = order_write.row;
-    written = order_write.valid && !order_write.allocate && order_write.handle == ex[9].handle;
-    for (int v = 0; v < 2; v++) begin
-      state = derive(order[v], next[10].copy.exec);
-      for (int t = 0; t < 2; t++) begin
-        leaves = leaves_of(order[v].terms[t].quantity, state.filled, '0);
-        leaves_filled = leaves_of(order[v].terms[t].quantity, state.filled, ex[9].quantity);
-        exceeds_leaves[v][t] = ex[9].quantity > leaves;
-        done_unfilled[v][t] = leaves == '0;
-        done_filled[v][t] = leaves_filled == '0;
-      end
-      filled_after[v] = add_fill(state.filled, ex[9].quantity);
+    state = derive(ex[9].copy.order, next[10].copy.exec);
+    for (int t = 0; t < 2; t++) begin
+      leaves = leaves_of(ex[9].copy.order.terms[t].quantity, state.filled, '0);
+      leaves_filled = leaves_of(ex[9].copy.order.terms[t].quantity, state.filled, ex[9].quantity);
+      exceeds_leaves[0][t] = ex[9].quantity > leaves;
+      done_unfilled[0][t] = leaves == '0;
+      done_filled[0][t] = leaves_filled == '0;
     end
-    next[10].exceeds_leaves = exceeds_leaves[written];
-    next[10].done_unfilled = done_unfilled[written];
-    next[10].done_filled = done_filled[written];
-    next[10].filled_after = filled_after[written];
+    filled_after[0] = add_fill(state.filled, ex[9].quantity);
+
+    // The order row written at L arrives late from the order table. Its terms are compared
+    // directly with bounds formed from the fill alone, once for the fill of a current
+    // execution half and once for none, and the row's generation picks one afterwards.
+    exec = next[10].copy.exec;
+    for (int f = 1; f <= 2; f++) begin
+      fill_before = (f == 2) ? exec.filled : '0;
+      reach = {1'b0, fill_before} + {1'b0, ex[9].quantity};
+      for (int t = 0; t < 2; t++) begin
+        quantity = {1'b0, order_write.row.terms[t].quantity};
+        covered = quantity <= {1'b0, fill_before};
+        done_unfilled[f][t] = covered;
+        done_filled[f][t] = quantity <= reach;
+        exceeds_leaves[f][t] = covered ? ex[9].quantity != '0 : quantity < reach;
+      end
+      filled_after[f] = add_fill(fill_before, ex[9].quantity);
+    end
+    current = exec.written && exec.generation == order_write.row.generation;
+    written = order_write.valid && !order_write.allocate && order_write.handle == ex[9].handle;
+    if (written) begin
+      exceeds_leaves[0] = exceeds_leaves[current ? 2 : 1];
+      done_unfilled[0] = done_unfilled[current ? 2 : 1];
+      done_filled[0] = done_filled[current ? 2 : 1];
+      filled_after[0] = filled_after[current ? 2 : 1];
+    end
+    next[10].exceeds_leaves = exceeds_leaves[0];
+    next[10].done_unfilled = done_unfilled[0];
+    next[10].done_filled = done_filled[0];
+    next[10].filled_after = filled_after[0];
   end
 
   // Advance the lane
