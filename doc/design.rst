@@ -170,9 +170,10 @@ ahead it presents both releases on ``szp_exec_delta_if``, where
 the slot one ahead, bit 1 for two ahead). ``szp_exposure`` adds each variant
 into its sums for the four combinations of the two slots ahead, so the check
 of an order behind the report and the ledger write at L both follow the actual
-accepts. The closure is settled in the lane as soon as the accept is known,
-and the row that the lane publishes to later records is the settled one. A
-record that reads it before then (a gate cancel close behind, or in the small
+accepts. The lane settles the closure, the reservation and the release in
+the cycle the accept arrives at L, as it registers the report, so the row that
+it publishes to later records is the settled one. A record that reads it before
+then (a gate cancel close behind, or in the small
 build a report six slots behind) computes its own outcome for both values.
 
 A gate cancel can sit beside a client replace or cancel of the same order, so
@@ -211,42 +212,88 @@ half keeps the sign of each price term for this purpose.
 Timing
 ~~~~~~
 
+Every signal between ``szp_order_table``, ``szp_exec`` and ``szp_exposure``
+leaves a register of the sending unit, apart from the two table writes at L.
+Each of those crosses one boundary, from the sender's registers through its
+own logic into the receiver's registers, and the check between units times it
+as one path with both ends' logic counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Sender
+     - Formed from
+   * - ``order_fwd``
+     - ``szp_order_table``
+     - Lane registers
+   * - ``exec_fwd``
+     - ``szp_exec``
+     - Lane registers, already settled with the accept at L
+   * - ``exec_delta``
+     - ``szp_exec``
+     - Stage-8 registers, each gated by the valid bit
+   * - ``order_ctx``
+     - ``szp_order_table``
+     - Stage-8 registers, and at L a select among stage-10 registers
+   * - ``order_write``
+     - ``szp_order_table``
+     - The write of the record at L if it is accepted, selected from stage-10 registers
+   * - ``exec_write``
+     - ``szp_exec``
+     - Stage-10 registers at L, its write bit and term registered at stage 9
+
+The execution lane takes ``ord_accept`` from ``szp_decision`` itself. It
+settles a report's near requests as it registers the report at stages 8, 9
+and 10, with the accept at L for the request at L and the order lane's
+registered accepts for the requests decided earlier. The rows, closures and
+releases that it publishes therefore need no select after the register. The
+valid bit of ``order_write`` on the link leaves the accept out, and the lane
+ANDs it with ``ord_accept`` wherever it follows the write.
+
+The order lane's write at L depends on the report of the same slot only
+through the report's term and whether the report writes. The execution lane
+forms both at stage 9 on the copy that L will hold and registers them.
+``szp_exec_apply`` uses these registers, and the order lane reads them from
+``exec_fwd`` at L instead of the execution write, so the two lanes no longer
+pass a row back and forth within L. The order table's checker compares them
+with the execution write at L in every simulation.
+
 No adder in the order unit carries across 96 bits, except ``subtract_wide``
-through a prefix tree. A notional is formed from eight 16x16 partial products,
-which a four-level carry-save tree reduces to two vectors, and a sliced adder
-adds those. Each 32-bit slice is added with a carry
-in of zero and of one, and the slice carries select the results. A release, a
+through a seven-level Kogge-Stone tree. A notional is formed from eight 16x16
+partial products, which a four-level carry-save tree reduces to two vectors,
+and a sliced adder adds those. Each 32-bit slice is added with a carry in of
+zero and of one, and the slice carries select the results. A release, a
 reservation less a product, goes through the same tree with the inverted
 reservation as a ninth addend, because a - p equals ~(~a + p). Notionals are
-compared slice by slice. The order table forms the product of the new price and
-the cumulative fill at stage 6, so its stage 7 holds only the subtracts.
+compared slice by slice.
+
+The order lane's reservation change is spread over stages 4 to 7 so that a
+value from the execution lane meets one subtract or compare at most:
+
+* At stage 4 the lane takes the cumulative fill of the copy or of a report one
+  to five slots ahead, whose fills are settled from their stage 5.
+* At stage 5 it multiplies the new price by that fill and by the fill of the
+  same slot's report, and selects a product after the multipliers.
+* At stage 6 one carry-save tree forms the new notional less the filled
+  notional in 97 bits, so that its sign is kept.
+* At stage 7 each prior reservation that the change can start from is
+  subtracted from that value with ``subtract_wide``, and a compare tree beside
+  each subtract tests for an increase. Only the selection of one change
+  follows.
+
+The order write's prices are signed from the held and the new terms before
+the terms are placed, so the term of the same slot's report only selects among
+signed values. At stage 9 the lane signs the held copy's prices beside them,
+and the follow of the write at L only selects one, so neither the accept nor
+the report's term runs into a negation.
 
 The second release for a request one or two slots ahead starts from that
 request's reservation, which the order table produces at S+7 of the request.
 The execution lane therefore selects it and subtracts in the same stage, a
-96-bit subtract after a 3-to-1 multiplexer. The reservation comes from the
-order table's register, so the unit run gives it only three quarters of the
-period, and ``subtract_wide`` takes the borrow through a seven-level
-Kogge-Stone tree instead of the sliced adder. In the unit run of ``szp_exec``
-(small build, slow corner, after ``repair_design``, before placement) this path
-has 337 ps of slack and no endpoint fails. The least slack, 16 ps, is on the
-execution write at L into ``free_valid``. The exposure unit's extra work is a
-2-to-1 multiplexer in front of each release term of its stage-8 sums, which are
-now formed for four combinations instead of one.
-
-The order lane reads the report of its own slot at L only through the
-report's valid bit and row. The handle compare with that report and the signed
-price of both terms are registered at stage 9, so ``ctx.matched`` and
-``order_write`` meet a term select after the row arrives. At stage 6 the lane
-registers which report sets the reservation (the report of its own slot or one
-of the three ahead) and that report's reservation rule, because a report's
-changed bit and rule do not move after its stage 5. Stage 7 therefore starts
-from registers, and only the reservation values and products cross from the
-execution lane in that stage. There every candidate change of the reservation
-is tested for an increase (positive and not zero) beside the product compare of
-the report in the same slot, and every prior quantity that the report can leave
-is subtracted from the new quantity left, so the compare selects finished
-results and only a multiplexer follows it.
+96-bit subtract after a 3-to-1 multiplexer, and settles the result with the
+accept at L before the stage-8 register. The exposure unit adds each release
+variant into its stage-8 sums behind a 2-to-1 multiplexer.
 
 The execution lane compares the report's quantity with both terms at stage 9,
 on the copy that L will hold. It registers whether the fill exceeds the
@@ -254,56 +301,50 @@ quantity left, whether each term is done with and without the fill, and the
 cumulative fill after it. At L the lane selects among these by the term in
 force after the report, so no subtract or compare lies between the L register
 and ``free_valid``, the execution write or the anomaly flags. The order row
-that the order lane writes at L arrives late in the cycle, so the lane makes
-these compares twice, on the held order half and on the written row, and the
-handle match with the write picks one result after the compares.
+that the order lane writes at L arrives late in the cycle, so the lane also
+compares the terms of that row directly with bounds formed from the fill
+alone (the fill, and the fill plus the report's quantity), once for a current
+execution half and once for none. The row's generation and the handle match
+with the write pick one result after the compares.
 
 The anomaly flags are decided late in L. The configuration unit registers
 whether any flag is set and counts it and raises the interrupt status one cycle
 later, so ``ANOMALY_COUNT`` and bit 0 of ``IRQ_STATUS`` follow the ledger stage
 of the report by two cycles.
 
-The units were run with ``make synth-unit-small UNIT=<module>`` (small build,
-slow corner, every port given a quarter of the period, after
-``repair_design``, before placement). Slack is in picoseconds. The before
-column is the tree without the two-way stage-9 compares of the execution lane
-and the parallel increase tests of the order lane's stage 7, and the after
-column is the tree with them.
+The exchange was timed with ``make synth-units-small`` (small build, slow
+corner, every port given a quarter of the period, after ``repair_design``,
+before placement). ``szp_exec``, ``szp_order_table``, ``szp_exposure``,
+``szp_lookup`` and ``szp_config`` were synthesized by ``make synth-unit-small``
+on the same RTL and their reports taken into that run, and the check between
+units was made over all sixteen units. Slack is in picoseconds. The before
+column is the same target on the tree with the unregistered exchange.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit and path
+   * - Unit or connection
      - Before
      - After
-   * - ``szp_order_table``, forwarded report to the stage-8 reservation registers
-     - -172.9
-     - -54.1
    * - ``szp_order_table``, worst slack and failing endpoints
-     - -172.9, 192
-     - -54.1, 120
-   * - ``szp_exec``, ``order_write`` to the stage-9 compare registers
-     - -56.3
-     - 318.8
+     - -197.3, 189
+     - 144.6, none
    * - ``szp_exec``, worst slack and failing endpoints
-     - -56.3, 3
-     - 30.6, none
+     - met
+     - 193.0, none
+   * - ``szp_exposure``, worst slack and failing endpoints
+     - met
+     - 146.6, none
+   * - Port bits between the three units, worst slack and failing bits
+     - -607.9, 344
+     - 448.0, none
 
-The path left in ``szp_order_table`` starts at the products of the report in
-the same slot, runs through the 97-bit change of the reservation and its zero
-test, and ends at ``reserved_after`` and ``reserve_delta`` of stage 8. The
-worst path of ``szp_exec`` after the change starts at a stage-6 register and
-ends at a forwarded field at stage 7. It had 317.9 ps in the run before, and
-it was not changed, so the two mappings differ by about 290 ps on it. Neither
-the whole block nor the large build has been synthesized with these changes.
-
-On the current design ``szp_order_table`` has -197.3 ps after buffering with
-189 failing endpoints (``make synth-units-small``). Eighteen of them run from
-the accept at L through the follow of the order write into the negation of the
-stage-9 signed price. Of the other 171, 168 run from the execution lane's
-forwarded report through the change of stage 7 into the reservation registers
-of stage 8 (-101.2 ps), the path given above, and 3 into the partial products
-of the fill (-53.6 ps).
+The worst connection left between the three units is ``order_ctx.sell`` into
+the exposure unit's stage-8 sums. ``order_write`` into ``szp_exec`` has
+594.8 ps, ``exec_fwd`` into ``szp_order_table`` 613.1 ps and every
+``exec_delta`` bit at least 641.1 ps. The worst path inside ``szp_order_table``
+runs from the same slot's product in ``exec_fwd`` through the stage-7 subtract
+into the stage-8 reservation registers. No placement has been run.
 
 Exposure
 --------
@@ -316,6 +357,13 @@ registers the rows at S+5 and the lanes merge them at S+6, so that the macro
 read multiplexer, whose wires grow once the macros are placed, has a cycle to
 itself. A write made at L while the record is at S+3 or later misses the
 read, so the lane holds it as a value until the merge.
+
+The reservation change of the order lane (``order_ctx``) and the release of
+the execution lane (``exec_delta``) arrive at S+8 straight from the stage-8
+registers of ``szp_order_table`` and ``szp_exec``, already settled for every
+accept decided before L. A release that still depends on a replace one or two
+slots ahead arrives as two registered terms, and a 2-to-1 multiplexer in front
+of its compressor input picks one for each of the four combinations.
 
 Every sum at S+8 is kept in carry-save form. A term enters a queue of 3:2
 compressors as its bits, inverted when it is subtracted, and the +1 of the

@@ -230,3 +230,8 @@ case yet.
      - major
      - Every small unit is timed on one tree with the check between units, and the large kill unit is timed. The misses are listed with their paths.
      - ``make synth-units-small``, ``make synth-unit-large UNIT=szp_kill``
+   * - C-18
+     - The order table, the execution lane and the exposure unit exchanged rows settled by the accepts of the same cycle across two unit boundaries. ``make synth-units-small`` found 344 failing port bits between them, worst -607.9 ps: ``order_write`` into ``szp_exec`` (-607.9 ps), ``exec_fwd`` (-502.5 ps) and ``exec_write`` (-207.5 ps) back into ``szp_order_table``, and the releases of ``exec_delta`` (-249.8 ps and -155.8 ps), selected by such an accept just before the port. Inside ``szp_order_table`` the accept at L ran into the negation of the stage-9 price, and the forwarded report into the stage-7 change (-101.2 ps) and the partial products of the fill (-53.6 ps), for -197.3 ps on 189 endpoints.
+     - major
+     - The execution lane takes the accept at L from the decision and settles each report as it registers it, so ``exec_fwd`` and ``exec_delta`` leave registers. The order lane takes the same-slot report's write bit and term from the lane's stage-9 registers instead of the execution write, and the order write on the link leaves the accept for the lane to apply. The order table multiplies the same slot's fill beside the fill taken a stage earlier, forms the new notional less the filled notional at stage 6, subtracts and compares side by side at stage 7, and signs both price variants at stage 9.
+     - ``make synth-units-small`` (no failing port bit between the three units, worst 448.0 ps, and each of them meets the clock after buffering), the order unit tests, ``replace_fill_same_slot``, ``replace_fill_race``, ``same_slot_fill_limits``, ``fill_after_cancel`` and their large forms, ``model_replace_fill_undecided``, ``gate_cancel_replace_race``, the same-slot check of ``szp_order_table_chk``, the formal tasks ``exposure_order``, ``exposure_release_15``, ``exposure_net_15`` and the M027 miter
