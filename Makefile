@@ -83,51 +83,58 @@ ram-tables:
 	$(PYTHON) scripts/ram_tables.py $(addprefix --build ,$(BUILDS))
 
 # Place and route one unit with the stock OpenROAD flow on ASAP7 and check its
-# reports, for example make pnr UNIT=szp_framer. Without UNIT every unit of
-# PNR_UNITS is run in turn. Needs FLOW_HOME.
-PNR_UNITS ?= szp_framer szp_decision szp_issue szp_egress szp_kill_sweep szp_rate
+# reports, for example make pnr UNIT=szp_framer. Without UNIT, pnr, gate-sim and
+# gate-test run every unit of PNR_UNITS in turn. Needs FLOW_HOME.
+PNR_UNITS ?= szp_issue szp_framer szp_decision szp_rate szp_kill_sweep szp_egress
 PNR_CORES ?= 2
 PNR_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
   WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) NUM_CORES=$(PNR_CORES)
+PNR_RESULTS = $(abspath $(BUILD))/pnr/$(UNIT)/results/asap7/$(UNIT)/base
+
+# Simulate a unit's synthesized netlist from X through reset with Icarus
+# Verilog, then beside its elaborated RTL on the same random inputs
+GATE_CYCLES ?= 4000
+GATE_SEED   ?= 1
+
+# Run top-level tests of the small build in Verilator with the unit's
+# synthesized netlist and the platform's cell models in place of its RTL. A
+# unit whose layout runs at reduced sizes is synthesized again by the flow at
+# the small build's sizes (GATE_PARAMS_<unit> in syn/config.mk), so that its
+# netlist fits the small build's instance.
+GATE_TESTS   ?= accept_basic kill_account
+UNIT_PARAMS   = $(shell sed -n 's/^UNIT_PARAMS_$(UNIT) *= *//p' syn/config.mk)
+GATE_SIZES    = $(shell sed -n 's/^GATE_PARAMS_$(UNIT) *= *//p' syn/config.mk)
+GATE_PARAMS   = $(or $(GATE_SIZES),$(UNIT_PARAMS))
+GATE_WORK     = $(abspath $(BUILD))/$(if $(GATE_SIZES),gate-test/$(UNIT)/flow,pnr/$(UNIT))
+GATE_FLOW     = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
+  WORK_HOME=$(GATE_WORK) NUM_CORES=$(PNR_CORES) "UNIT_PARAMS_$(UNIT)=$(GATE_PARAMS)"
 
 ifeq ($(UNIT),)
-pnr:
-	status=0; for unit in $(PNR_UNITS); do $(MAKE) pnr UNIT=$$unit || status=1; done; exit $$status
+pnr gate-sim gate-test:
+	status=0; for unit in $(PNR_UNITS); do $(MAKE) $@ UNIT=$$unit || status=1; done; exit $$status
 else
 pnr:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME is not set))
 	@echo "pnr: $(UNIT), logs in $(abspath $(BUILD))/pnr/$(UNIT)/logs"
 	$(PNR_FLOW)
 	$(PYTHON) scripts/pnr_check.py --work $(abspath $(BUILD))/pnr/$(UNIT) --unit $(UNIT)
-endif
-
-# Simulate a unit's synthesized netlist from X through reset with Icarus
-# Verilog, then beside its elaborated RTL on the same random inputs
-GATE_CYCLES ?= 4000
-GATE_SEED   ?= 1
-PNR_RESULTS  = $(abspath $(BUILD))/pnr/$(UNIT)/results/asap7/$(UNIT)/base
 
 gate-sim:
-	$(if $(UNIT),,$(error UNIT is not set, for example UNIT=szp_framer))
 	$(if $(FLOW_HOME),,$(error FLOW_HOME is not set))
+	@echo "gate-sim: $(UNIT)"
 	$(PNR_FLOW) synth
 	$(PYTHON) dv/gate/gate_sim.py --top $(UNIT) --out $(abspath $(BUILD))/gate/$(UNIT) \
 	  --netlist $(PNR_RESULTS)/1_2_yosys.v --rtlil $(PNR_RESULTS)/1_1_yosys_canonicalize.rtlil \
 	  --cycles $(GATE_CYCLES) --seed $(GATE_SEED)
 
-# Run a top-level test of the small build in Verilator with the unit's
-# synthesized netlist and the platform's cell models in place of its RTL, where
-# the unit's parameters match those of its flow run
-GATE_TESTS  ?= accept_basic
-GATE_PARAMS  = $(shell sed -n 's/^UNIT_PARAMS_$(UNIT) *= *//p' syn/config.mk)
-
 gate-test:
-	$(if $(UNIT),,$(error UNIT is not set, for example UNIT=szp_framer))
 	$(if $(FLOW_HOME),,$(error FLOW_HOME is not set))
-	$(PNR_FLOW) synth
-	$(PYTHON) dv/gate/gate_test.py --unit $(UNIT) --netlist $(PNR_RESULTS)/1_2_yosys.v \
+	@echo "gate-test: $(UNIT) with parameters $(or $(GATE_PARAMS),as instantiated), flow synthesis in $(GATE_WORK)"
+	$(GATE_FLOW) synth
+	$(PYTHON) dv/gate/gate_test.py --unit $(UNIT) --netlist $(GATE_WORK)/results/asap7/$(UNIT)/base/1_2_yosys.v \
 	  --params "$(GATE_PARAMS)" $(addprefix --test ,$(GATE_TESTS)) \
 	  --out $(abspath $(BUILD))/gate-test/$(UNIT) --jobs $(JOBS)
+endif
 
 model:
 	scripts/run_model.sh $(BUILD)/model

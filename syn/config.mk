@@ -4,13 +4,14 @@
 # Each unit is run on its own, because the whole block (about 975,000 cells as
 # mapped in the small build) is far beyond what the flow routes on this
 # machine. A unit runs with the small build's parameters where it maps to fewer
-# than about 20,000 cells, to stay within two cores and 7 GB of the shared
-# machine. The framer and decision have no table and run as they are
-# instantiated. The rate unit runs with the small build's one session and 256
-# accounts (about 19,000 cells). The kill sweep with the small build's 256
-# accounts and 8,192 handles maps to about 56,000 cells, so it runs with 16
-# accounts and 1,024 handles, which keeps its 16 banks of 32 handles and
-# shortens the walk to two rows.
+# than about 40,000 cells, because a run of 60,000 cells takes 18 GB and the
+# machine is shared. The framer, decision and egress have no size parameter.
+# The kill sweep with the small build's 256 accounts and 8,192 handles maps to
+# about 56,000 cells, so its layout runs with 16 accounts and 1,024 handles,
+# which keep its 16 banks of 32 handles and shorten the walk to two rows. Its
+# gate-level tests take a netlist of the small build's sizes instead. The
+# static, audit and configuration units are sized as in the small build, and
+# they are not in PNR_UNITS because they map to more than 40,000 cells.
 UNIT ?= szp_framer
 
 SZP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
@@ -21,6 +22,11 @@ UNIT_PARAMS_szp_decision   =
 UNIT_PARAMS_szp_issue      = NUM_SESSIONS 1
 UNIT_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 16 NUM_HANDLES 1024
 UNIT_PARAMS_szp_rate       = NUM_SESSIONS 1 NUM_ACCOUNTS 256
+UNIT_PARAMS_szp_static     = NUM_INSTRUMENTS 4096
+UNIT_PARAMS_szp_audit      = NUM_ACCOUNTS 256
+UNIT_PARAMS_szp_config     = NUM_SESSIONS 1 NUM_ACCOUNTS 256 NUM_INSTRUMENTS 4096 NUM_HANDLES 8192
+
+GATE_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 256 NUM_HANDLES 8192
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(UNIT)
