@@ -71,20 +71,27 @@ def read_header(source, unit):
         return None
     position = match.end()
     parameters = {}
-    hash_mark = re.compile(r"\s*(import\s+[\w:*,\s]+;\s*)?#\s*\(")
+    hash_mark = re.compile(r"\s*(import\s+[\w:*,\s]+;\s*)*#\s*\(")
     found = hash_mark.match(text, position)
     if found:
         start = found.end() - 1
         end = closing(text, start)
+        local = False
         for item in split_top(text[start + 1:end - 1]):
             item = item.strip()
-            assign = re.match(r"(?:parameter\s+)?.*?(\w+)\s*=\s*(.+)$", item, re.S)
-            if assign:
+
+            # Skip the local parameters, which no instance can set
+            keyword = re.match(r"(parameter|localparam)\b", item)
+            if keyword:
+                local = keyword.group(1) == "localparam"
+            assign = re.match(r".*?(\w+)\s*=\s*(.+)$", item, re.S)
+            if assign and not local:
                 parameters[assign.group(1)] = " ".join(assign.group(2).split())
         position = end
     start = text.index("(", position)
     end = closing(text, start)
-    ports = [re.findall(r"\w+", item)[-1] for item in split_top(text[start + 1:end - 1])]
+    ports = [re.findall(r"\w+", re.sub(r"\[[^\]]*\]", " ", item))[-1]
+             for item in split_top(text[start + 1:end - 1])]
     semicolon = text.index(";", end)
     return text[match.start():semicolon + 1], parameters, ports
 
@@ -99,7 +106,7 @@ def netlist_ports(text, unit):
 
 def write_wrapper(path, unit, header, parameters, overrides, rtl_ports, gate_ports):
     """Write the unit's module: the netlist where the parameters match its run, the RTL elsewhere."""
-    condition = " && ".join(f"({name} == {overrides.get(name, value)})"
+    condition = " && ".join(f"({name} == ({overrides.get(name, value)}))"
                             for name, value in parameters.items()) or "1"
     lines = [f"// {unit} with its synthesized netlist", "", header, ""]
     lines.append(f"  if ({condition}) begin : g_netlist")
