@@ -83,10 +83,12 @@ ram-tables:
 	$(PYTHON) scripts/ram_tables.py $(addprefix --build ,$(BUILDS))
 
 # Place and route one unit with the stock OpenROAD flow on ASAP7 and check its
-# reports, for example make pnr UNIT=szp_framer. Without UNIT, pnr, gate-sim and
-# gate-test run every unit of PNR_UNITS in turn. Needs FLOW_HOME.
+# reports, for example make pnr UNIT=szp_framer. A unit that synthesizes to more
+# than PNR_CELL_LIMIT cells stops after synthesis and fails. Without UNIT, pnr,
+# gate-sim and gate-test run every unit of PNR_UNITS in turn. Needs FLOW_HOME.
 PNR_UNITS ?= szp_issue szp_framer szp_decision szp_rate szp_kill_sweep szp_egress
 PNR_CORES ?= 2
+PNR_CELL_LIMIT ?= 40000
 PNR_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
   WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) NUM_CORES=$(PNR_CORES)
 PNR_RESULTS = $(abspath $(BUILD))/pnr/$(UNIT)/results/asap7/$(UNIT)/base
@@ -116,6 +118,8 @@ else
 pnr:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME is not set))
 	@echo "pnr: $(UNIT), logs in $(abspath $(BUILD))/pnr/$(UNIT)/logs"
+	$(PNR_FLOW) synth
+	$(PYTHON) scripts/pnr_check.py --work $(abspath $(BUILD))/pnr/$(UNIT) --unit $(UNIT) --cell-limit $(PNR_CELL_LIMIT)
 	$(PNR_FLOW)
 	$(PYTHON) scripts/pnr_check.py --work $(abspath $(BUILD))/pnr/$(UNIT) --unit $(UNIT)
 

@@ -67,6 +67,24 @@ def run_time(logs):
     return total
 
 
+def synth_size(args, work, limit):
+    """Read the flow's synthesis statistics and refuse a unit too large to lay out here."""
+    stat = work / "reports" / "asap7" / args.unit / args.variant / "synth_stat.txt"
+    if not stat.exists():
+        return fail(f"no {stat}")
+    text = stat.read_text(errors="replace")
+    section = text.split(f"=== {args.unit} ===", 1)[-1]
+    cells = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells$", section, re.M)
+    if not cells:
+        return fail(f"{stat} holds no cell count of {args.unit}")
+    macros = sum(int(count) for count in re.findall(r"^\s*(\d+)\s+[\d.]+\s+fake\w+$", section, re.M))
+    count = int(cells.group(1))
+    print(f"pnr_check: {args.unit}: {count} cells as synthesized, {macros} of them macros", flush=True)
+    if count > limit:
+        return fail(f"{args.unit} maps to {count} cells, more than the {limit} that a layout run may take here")
+    return 0
+
+
 def corner_report(args, work, results):
     """Time each corner on the routed design through the flow's own loader."""
     out = work / "pnr_check"
@@ -95,12 +113,15 @@ def main():
     parser.add_argument("--work", required=True, help="WORK_HOME of the flow run")
     parser.add_argument("--unit", required=True, help="design name of the run")
     parser.add_argument("--variant", default="base", help="flow variant")
+    parser.add_argument("--cell-limit", type=int, help="check only the synthesized size against this limit")
     args = parser.parse_args()
     if not os.environ.get("FLOW_HOME"):
         return fail("FLOW_HOME is not set")
+    work = Path(args.work).resolve()
+    if args.cell_limit is not None:
+        return synth_size(args, work, args.cell_limit)
 
     # Find the final results
-    work = Path(args.work).resolve()
     logs = work / "logs" / "asap7" / args.unit / args.variant
     results = work / "results" / "asap7" / args.unit / args.variant
     for path in (results / "6_final.odb", results / "6_final.spef", logs / "6_report.json",
