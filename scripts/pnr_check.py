@@ -73,11 +73,16 @@ def synth_size(args, work, limit):
     if not stat.exists():
         return fail(f"no {stat}")
     text = stat.read_text(errors="replace")
-    section = text.split(f"=== {args.unit} ===", 1)[-1]
-    cells = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells$", section, re.M)
+
+    # Count the submodules that synthesis kept, each of which has one instance
+    modules, _, hierarchy = text.partition("=== design hierarchy ===")
+    if hierarchy:
+        cells = re.search(rf"^\s*(\d+)\s+\S+\s+{re.escape(args.unit)}$", hierarchy, re.M)
+    else:
+        cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", modules.partition(f"=== {args.unit} ===")[2], re.M)
     if not cells:
         return fail(f"{stat} holds no cell count of {args.unit}")
-    macros = sum(int(count) for count in re.findall(r"^\s*(\d+)\s+[\d.]+\s+fake\w+$", section, re.M))
+    macros = sum(int(count) for count in re.findall(r"^\s*(\d+)\s+\S+\s+fake\w+$", modules, re.M))
     count = int(cells.group(1))
     print(f"pnr_check: {args.unit}: {count} cells as synthesized, {macros} of them macros", flush=True)
     if count > limit:
