@@ -73,7 +73,12 @@ export PRE_GLOBAL_ROUTE_TCL = $(SZP_ROOT)/syn/szp_pnr_hold.tcl
 export HOLD_SLACK_MARGIN    = 25
 
 # Size the floorplan
-export CORE_UTILIZATION    ?= 40
+# The die edge holds about 10 pins per um on M4 and M5. The issue unit and the
+# kill sweep have more port bits than a die at 40 % utilization can place on
+# its edge (2,128 and 9,260), so they get a larger die.
+UNIT_UTILIZATION_szp_issue      = 25
+UNIT_UTILIZATION_szp_kill_sweep = 9
+export CORE_UTILIZATION    ?= $(or $(UNIT_UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       ?= 0.60
