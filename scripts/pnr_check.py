@@ -43,6 +43,7 @@ foreach net [[ord::get_db_block] getNets] {
 puts "pnr_nets $routed $unrouted"
 """
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
+PEAK = re.compile(r"Peak memory: (\d+)KB")
 
 
 def fail(message):
@@ -56,15 +57,19 @@ def metrics(logs, stage):
 
 
 def run_time(logs):
-    """Sum the elapsed time of every stage log, in seconds."""
+    """Sum the elapsed time of every stage log, in seconds, and find the peak memory in GB."""
     total = 0.0
+    peak = 0
     for log in sorted(logs.glob("*.log")):
         for line in log.read_text(errors="replace").splitlines():
             match = ELAPSED.match(line)
             if match:
                 hours, minutes, seconds = match.groups()
                 total += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
-    return total
+                memory = PEAK.search(line)
+                if memory:
+                    peak = max(peak, int(memory.group(1)))
+    return total, peak / 1e6
 
 
 def synth_size(args, work, limit):
@@ -160,10 +165,10 @@ def main():
             nets = (int(words[1]), int(words[2]))
     if nets is None:
         return fail(f"the corner report holds no net count, see {work / 'pnr_check' / 'corners.log'}")
-    seconds = run_time(logs)
+    seconds, peak = run_time(logs)
 
     print(f"pnr_check: {args.unit}: {figures['cells']} standard cells, area {float(figures['area']):.1f} um^2, "
-          f"{figures['macros']} macros, run time {seconds / 60:.1f} min", flush=True)
+          f"{figures['macros']} macros, run time {seconds / 60:.1f} min, peak memory {peak:.1f} GB", flush=True)
     print(f"pnr_check: {args.unit}: {nets[0]} nets routed, {nets[1]} unrouted, {drc} router DRC violations")
     errors = []
     if nets[1]:
