@@ -313,11 +313,14 @@ ends of every connection between units add up to no more than one period.
 tile count (the RAMs section of the design description).
 
 The layout flow runs unit by unit, because the whole block maps to about
-975,000 cells in the small build. One run is held to about 20,000 cells, so
-that it fits in two cores and 7 GB, and a unit runs at the small build's sizes
-where it fits and at reduced sizes where it does not. Every unit runs from
-``syn/config.mk`` and ``syn/szp_pnr.sdc``, and ``PNR_UNITS`` lists the units
-that have a size.
+975,000 cells in the small build. A layout run here may take up to 40,000
+cells as synthesized (``PNR_CELL_LIMIT``), because a run of 60,000 cells needs
+18 GB and the machine is shared. ``make pnr UNIT=<module>`` synthesizes the
+unit with the flow, prints its cell and macro count, and stops with a failure
+when the count is over the limit. A unit runs at the small build's sizes where
+it fits and at reduced sizes that keep its logic depth where it does not. The
+sizes are set in ``syn/config.mk``, and ``PNR_UNITS`` lists the units that
+fit, smallest first.
 
 .. list-table::
    :header-rows: 1
@@ -325,45 +328,52 @@ that have a size.
    * - Unit
      - Parameters of the layout run
      - Cells as synthesized by the flow
-     - Reason
+     - Note
    * - ``szp_framer``
      - as instantiated
      - 2,067
      - no table
    * - ``szp_decision``
      - as instantiated
-     - 5,137
+     - 5,082
      - no table
    * - ``szp_issue``
      - one session
      - 5,579
-     - the small build's session count
-   * - ``szp_egress``
-     - as instantiated
-     - 28,680
-     - it has no size parameter, so it stays above 20,000 cells
-   * - ``szp_kill_sweep``
-     - one session, 16 accounts, 1,024 handles
-     - not synthesized
-     - the small build's sizes give about 56,000 cells, and these keep the 16
-       banks of 32 handles and shorten the walk to two rows
+     - the small build's sizes
    * - ``szp_rate``
      - one session, 256 accounts
-     - 19,176
-     - the small build's sizes fit
+     - 19,002 with 6 macros
+     - the small build's sizes
+   * - ``szp_egress``
+     - as instantiated
+     - 28,128
+     - no size parameter
+   * - ``szp_config``
+     - one session, 256 accounts, 4,096 instruments, 8,192 handles
+     - 37,935 with 66 macros
+     - the small build's sizes
+   * - ``szp_kill_sweep``
+     - one session, 16 accounts, 1,024 handles
+     - 39,843
+     - about 56,000 at the small build's sizes. The reduced sizes keep the 16
+       banks of 32 handles that one step compares and shorten the walk to two
+       rows.
    * - ``szp_audit``
-     - none
-     - 52,135 at 256 accounts and 60,470 at 16
-     - the audit FIFO, commit queue and carry memory do not scale with the
-       account count
+     - 256 accounts
+     - 51,397 with 47 macros
+     - over the limit, not placed
    * - ``szp_static``
-     - none
-     - 46,655 at 4,096 instruments
-     - the 96-bit notional product and the collar products do not scale with
-       the instrument count
+     - 4,096 instruments
+     - not yet counted
+     - over the limit, not placed
 
-The lookup, order table, exposure engine, configuration unit and execution
-lane have no layout size yet.
+The cell counts are printed by the first step of ``make pnr``, and the audit
+and static counts by the flow's synthesis at the same settings. Reduced sizes
+do not help the audit and static units, because their audit FIFO, commit queue
+and carry memory, and their 96-bit notional and collar products, do not scale
+with the account or instrument count. The lookup, order table, exposure engine
+and execution lane map to well over 100,000 cells and have no layout size.
 
 The SDC measures every port delay from the clock at one of the unit's own
 registers (``-reference_pin``), because a neighbouring unit's registers hang on
@@ -379,21 +389,23 @@ A registered output gets about 65 ps of its 100 ps from its flop and wire at
 the fast corner, so every output bit takes three or four hold buffers. Hold
 repair after clock tree synthesis and global route may therefore add as many
 buffers as the unit has instances (``syn/szp_pnr_hold.tcl``), where the flow
-allows 20 %. The framer's 491 output bits took 1,749 buffers and stopped the
-run at 40 %. Repair aims at 5 ps of hold slack (``HOLD_SLACK_MARGIN``),
-because nothing repairs hold after detailed route.
+allows 20 %. Repair aims at 25 ps of hold slack (``HOLD_SLACK_MARGIN``),
+because nothing repairs hold after detailed route and the extracted wires of
+the framer and decision took up to 5 ps more than the estimates of global
+route. The port hold budget of the SDC is the same at either margin.
 
-Run a unit with ``make pnr UNIT=<module>``. ``scripts/pnr_check.py`` then
-times the routed design at both corners with the extracted wires, counts the
-nets without a wire and reads the router's DRC count, and it fails the target
-on any unrouted net, any DRC violation, any negative slack or any missing
-figure. The run time is the sum of the flow's stage times. The runs of this
-release are listed below, with slack in ps and area in um^2.
+``scripts/pnr_check.py`` times the routed design at both corners with the
+extracted wires, counts the nets without a wire and reads the router's DRC
+count, and it fails the target on any unrouted net, any DRC violation, any
+negative slack or any missing figure. The run time is the sum of the flow's
+stage times, on a machine shared with other jobs (a load of about 30 on 8
+cores). The table gives the runs of this release with ``make pnr
+UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit and run
+   * - Unit
      - Cells
      - Area
      - Macros
@@ -403,37 +415,77 @@ release are listed below, with slack in ps and area in um^2.
      - DRC
      - Run time
      - Result
-   * - ``szp_framer``, hold buffers up to 40 %
-     - 2,067 as synthesized
-     -
+   * - ``szp_framer``
+     - 5,378
+     - 570.1
      - 0
-     -
-     - -8.7 when repair stopped
-     -
-     -
-     - 7 min to CTS
-     - stopped in clock tree synthesis at the buffer limit after 1,125 hold
-       buffers
-   * - ``szp_framer``, hold buffers up to 100 %, 5 ps hold margin
-     - 4,582
-     - 512.1
+     - +912.8 / +1,103.4
+     - +96.4 / +21.9
+     - 0 of 5,230
      - 0
-     - +991.2 / +1,140.4
-     - +96.3 / -0.3
-     - 0 of 4,434
-     - 0
-     - 79 min
-     - failed on hold at BC
+     - 47 min
+     - passed
+   * - ``szp_decision``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - running, in detailed route
+   * - ``szp_issue``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - waiting
+   * - ``szp_rate``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - running, in floorplan
+   * - ``szp_egress``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - waiting
+   * - ``szp_config``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - waiting
+   * - ``szp_kill_sweep``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - waiting
 
-Both framer runs shared one machine with about 20 other runnable processes,
-and detailed route took 58 of the 79 minutes. The second run placed 1,749 hold
-buffers in clock tree synthesis and 23 after global route, which left +4.7 ps
-of hold slack at global route. After detailed route the worst hold path runs
-from the ``out.rec[4]`` register through four buffers to its port. The
-reference register's clock arrives 1.9 ps after the launching register's, so
-the unit's own clock spread is charged against the output hold budget, and the
-extracted wires took the rest of the margin. ``szp_issue``, ``szp_rate`` and
-``szp_decision`` were not run with this SDC.
 
 ``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
 Verilog with the platform's cell models, from unknown values through reset,
@@ -447,18 +499,57 @@ turned into OR2 cells failed this check with 239 mismatches in 400 cycles.
 ``make gate-test UNIT=<module>`` runs top-level tests of the small build in
 Verilator with the unit's synthesized netlist and the platform's unmodified
 RVT cell models in place of its RTL (``dv/gate/gate_test.py``). The netlist
-takes the instances whose parameters match those of the unit's flow run, and
-every other instance keeps the RTL under a new name, with its checker bound to
-it. Each test is built and judged as in ``make test``, without coverage, and
-the target fails unless at least one instance took the netlist.
-``GATE_TESTS`` names the tests (``accept_basic`` by default). The netlist's
-instances carry no checker, so only the scoreboard watches them.
+takes the instances whose parameters match those of the netlist, and every
+other instance keeps the RTL under a new name, with its checker bound to it.
+Each test is built and judged as in ``make test``, without coverage, and the
+target fails unless at least one instance took the netlist. ``GATE_TESTS``
+names the tests (``accept_basic`` and ``kill_account`` by default). The
+netlist's instances carry no checker, so only the scoreboard watches them. A
+unit whose layout runs at reduced sizes is synthesized again by the flow at
+the small build's sizes for this target (``GATE_PARAMS_<unit>`` in
+``syn/config.mk``), so the kill sweep's gate-level tests use a netlist of
+about 56,000 cells. A copy of the framer's netlist with its first three
+AND2 cells turned into OR2 cells failed ``accept_basic``, where the scoreboard
+found a reject that matched no record.
 
-Verilator 5.052 builds the platform's cell models, including the flops'
-sequential UDP tables. With the framer's netlist (2,067 cells, default
-parameters) the order framer of session 0 takes the netlist, the execution and
-reference framers keep the RTL, and ``accept_basic`` passes with its 6 orders
-accepted (``make gate-test UNIT=szp_framer``, a build of 525 s). A copy of
-the netlist with its first three AND2 cells turned into OR2 cells failed the
-same test, where the scoreboard found a reject that matched no record. No
-other unit or test has been run this way.
+Without ``UNIT``, ``make pnr``, ``make gate-sim`` and ``make gate-test`` run
+every unit of ``PNR_UNITS`` in turn. Each of the gate targets uses the flow's
+synthesized netlist (``1_2_yosys.v``), so it can run as soon as the synthesis
+step of a unit's layout run is done. The results of this release are listed
+below. Each gate-level test build took 20 to 25 minutes on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - ``make gate-sim``
+     - ``make gate-test``, ``accept_basic``
+     - ``make gate-test``, ``kill_account``
+   * - ``szp_framer``
+     - 
+     - 
+     - 
+   * - ``szp_decision``
+     - 
+     - 
+     - 
+   * - ``szp_issue``
+     - passed
+     - passed
+     - passed
+   * - ``szp_rate``
+     - passed
+     - 
+     - 
+   * - ``szp_egress``
+     - 
+     - 
+     - 
+   * - ``szp_config``
+     - 
+     - 
+     - 
+   * - ``szp_kill_sweep``
+     - passed
+     - 
+     -

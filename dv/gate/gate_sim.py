@@ -26,6 +26,7 @@ def read_ports(netlist, top):
     """Return (direction, width, name) for each port of the top module."""
     ports = []
     inside = False
+    in_function = False
     with open(netlist) as handle:
         for line in handle:
             if re.match(rf"^module\s+{re.escape(top)}\s*\(", line):
@@ -33,7 +34,14 @@ def read_ports(netlist, top):
                 continue
             if inside and line.startswith("endmodule"):
                 break
-            match = PORT.match(line) if inside else None
+
+            # Skip the arguments of the functions that Yosys writes into the module
+            if re.match(r"^\s*function\b", line):
+                in_function = True
+            elif re.match(r"^\s*endfunction\b", line):
+                in_function = False
+                continue
+            match = PORT.match(line) if inside and not in_function else None
             if match:
                 width = 1 if match.group(2) is None else abs(int(match.group(3)) - int(match.group(4))) + 1
                 ports.append((match.group(1), width, match.group(5)))
