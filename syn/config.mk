@@ -7,7 +7,7 @@
 # than about 40,000 cells, because a run of 60,000 cells takes 18 GB and the
 # machine is shared. The framer, decision and egress have no size parameter.
 # The kill sweep with the small build's 256 accounts and 8,192 handles maps to
-# about 56,000 cells, so its layout runs with 16 accounts and 1,024 handles,
+# 54,908 cells, so its layout runs with 16 accounts and 1,024 handles,
 # which keep its 16 banks of 32 handles and shorten the walk to two rows. Its
 # gate-level tests take a netlist of the small build's sizes instead. The
 # static, audit and configuration units are sized as in the small build, and
