@@ -86,7 +86,7 @@ ram-tables:
 # reports, for example make pnr UNIT=szp_framer. A unit that synthesizes to more
 # than PNR_CELL_LIMIT cells stops after synthesis and fails. Without UNIT, pnr,
 # gate-sim and gate-test run every unit of PNR_UNITS in turn. Needs FLOW_HOME.
-PNR_UNITS ?= szp_issue szp_framer szp_decision szp_rate szp_kill_sweep szp_egress
+PNR_UNITS ?= szp_framer szp_decision szp_issue szp_rate szp_egress szp_config szp_kill_sweep
 PNR_CORES ?= 2
 PNR_CELL_LIMIT ?= 40000
 PNR_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \

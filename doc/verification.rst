@@ -356,7 +356,7 @@ fit, smallest first.
    * - ``szp_kill_sweep``
      - one session, 16 accounts, 1,024 handles
      - 39,843
-     - about 56,000 at the small build's sizes. The reduced sizes keep the 16
+     - 54,908 at the small build's sizes. The reduced sizes keep the 16
        banks of 32 handles that one step compares and shorten the walk to two
        rows.
    * - ``szp_audit``
@@ -365,7 +365,7 @@ fit, smallest first.
      - over the limit, not placed
    * - ``szp_static``
      - 4,096 instruments
-     - not yet counted
+     - 46,226 with 96 macros
      - over the limit, not placed
 
 The cell counts are printed by the first step of ``make pnr``, and the audit
@@ -444,7 +444,7 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      -
      -
      -
-     - waiting
+     - waiting, after a first attempt stopped in pin placement
    * - ``szp_rate``
      -
      -
@@ -508,7 +508,7 @@ netlist's instances carry no checker, so only the scoreboard watches them. A
 unit whose layout runs at reduced sizes is synthesized again by the flow at
 the small build's sizes for this target (``GATE_PARAMS_<unit>`` in
 ``syn/config.mk``), so the kill sweep's gate-level tests use a netlist of
-about 56,000 cells. A copy of the framer's netlist with its first three
+54,908 cells. A copy of the framer's netlist with its first three
 AND2 cells turned into OR2 cells failed ``accept_basic``, where the scoreboard
 found a reject that matched no record.
 
@@ -526,11 +526,11 @@ below. Each gate-level test build took 20 to 25 minutes on the shared machine.
      - ``make gate-test``, ``accept_basic``
      - ``make gate-test``, ``kill_account``
    * - ``szp_framer``
-     - 
-     - 
-     - 
+     - passed
+     - passed
+     - passed
    * - ``szp_decision``
-     - 
+     - passed
      - 
      - 
    * - ``szp_issue``
@@ -542,7 +542,7 @@ below. Each gate-level test build took 20 to 25 minutes on the shared machine.
      - 
      - 
    * - ``szp_egress``
-     - 
+     - passed
      - 
      - 
    * - ``szp_config``

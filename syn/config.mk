@@ -10,8 +10,8 @@
 # 54,908 cells, so its layout runs with 16 accounts and 1,024 handles,
 # which keep its 16 banks of 32 handles and shorten the walk to two rows. Its
 # gate-level tests take a netlist of the small build's sizes instead. The
-# static, audit and configuration units are sized as in the small build, and
-# they are not in PNR_UNITS because they map to more than 40,000 cells.
+# static and audit units are sized as in the small build, and they are not in
+# PNR_UNITS because they map to more than 40,000 cells at any size.
 UNIT ?= szp_framer
 
 SZP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
