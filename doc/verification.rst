@@ -368,12 +368,12 @@ fit, smallest first.
      - 46,226 with 96 macros
      - over the limit, not placed
 
-The cell counts are printed by the first step of ``make pnr``, and the audit
-and static counts by the flow's synthesis at the same settings. Reduced sizes
-do not help the audit and static units, because their audit FIFO, commit queue
-and carry memory, and their 96-bit notional and collar products, do not scale
-with the account or instrument count. The lookup, order table, exposure engine
-and execution lane map to well over 100,000 cells and have no layout size.
+The first step of ``make pnr UNIT=<module>`` prints these counts, and
+``make gate-test UNIT=szp_kill_sweep`` prints the count at the small build's
+sizes. Reduced sizes do not help the audit and static units, because the audit
+FIFO, commit queue and carry memory and the 96-bit notional and collar
+products do not scale with the account or instrument count. The lookup, order
+table, exposure engine and execution lane have no layout size.
 
 The SDC measures every port delay from the clock at one of the unit's own
 registers (``-reference_pin``), because a neighbouring unit's registers hang on
@@ -531,25 +531,31 @@ below. Each gate-level test build took 20 to 25 minutes on the shared machine.
      - passed
    * - ``szp_decision``
      - passed
-     - 
-     - 
+     - passed
+     - passed
    * - ``szp_issue``
      - passed
      - passed
      - passed
    * - ``szp_rate``
      - passed
-     - 
-     - 
+     - passed
+     - passed
    * - ``szp_egress``
      - passed
-     - 
-     - 
+     -
+     -
    * - ``szp_config``
-     - 
-     - 
-     - 
+     - passed
+     -
+     -
    * - ``szp_kill_sweep``
      - passed
-     - 
      -
+     -
+
+The kill sweep's ``make gate-sim`` ran its layout netlist at 16 accounts and
+1,024 handles, and its ``make gate-test`` the netlist at the small build's
+sizes. The RTL of the configuration unit changed its outputs only 3 times in
+the 4,000 random cycles of ``make gate-sim``, so that compare shows little
+beyond reset.
