@@ -190,6 +190,16 @@ def main():
     binds = [line for line in sources if line.startswith("rtl/sva/") and
              re.search(rf"^\s*bind\s+{args.unit}\b", (ROOT / line).read_text(), re.M)]
 
+    # Find the checkers bound elsewhere that reach into an instance of the unit
+    instances = set()
+    for line in sources:
+        if not line.startswith(("-", "+")):
+            instances.update(re.findall(rf"^\s*{args.unit}\s*(?:#\s*\(.*?\)\s*)?(\w+)\s*\(",
+                                        strip_comments((ROOT / line).read_text()), re.M | re.S))
+    probes = [line for line in sources if line.startswith("rtl/sva/") and line not in binds and
+              any(re.search(rf"\b{name}\.\w", strip_comments((ROOT / line).read_text()))
+                  for name in instances)]
+
     # Rename the RTL and the netlist
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -221,10 +231,17 @@ def main():
         copy.write_text(re.sub(rf"^(\s*bind\s+){args.unit}\b", rf"\1{args.unit}_rtl",
                                (ROOT / bind).read_text(), flags=re.M))
         replace[bind] = [copy]
+
+    # Leave out those checkers, because the netlist has none of the signals they probe
+    for probe in probes:
+        replace[probe] = []
     cells_used = len(re.findall(r"^\s*\w+_ASAP7_75t_R\s", text, re.M))
     print(f"gate-test: {args.unit} netlist with {cells_used} cells and "
           f"{len(gate_modules)} modules, checkers rebound to the RTL: {' '.join(binds) or 'none'}",
           flush=True)
+    if probes:
+        print(f"gate-test: checkers left out, because they probe inside {' '.join(sorted(instances))}: "
+              f"{' '.join(probes)}", flush=True)
 
     # Add the macro models that the netlist uses
     macros = []
