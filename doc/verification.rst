@@ -335,8 +335,8 @@ fit, smallest first.
      - no table
    * - ``szp_decision``
      - as instantiated
-     - 5,082
-     - no table
+     - 5,499 with 9 macros
+     - no size parameter
    * - ``szp_issue``
      - one session
      - 5,579
@@ -374,6 +374,13 @@ sizes. Reduced sizes do not help the audit and static units, because the audit
 FIFO, commit queue and carry memory and the 96-bit notional and collar
 products do not scale with the account or instrument count. The lookup, order
 table, exposure engine and execution lane have no layout size.
+
+The floorplan is sized at 40 % utilization of the synthesized area. The die
+edge holds about 10 pins per um on M4 and M5, so a unit with many port bits
+for its area needs a larger die. The issue unit (2,128 port bits) runs at 25 %
+and the kill sweep (9,260 port bits) at 9 %. A first issue run at 40 % stopped
+in pin placement with 1,912 pin positions for its 2,128 pins. The decision's
+2,825 port bits just fit on its edge at 40 %.
 
 The SDC measures every port delay from the clock at one of the unit's own
 registers (``-reference_pin``), because a neighbouring unit's registers hang on
@@ -426,15 +433,15 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      - 47 min
      - passed
    * - ``szp_decision``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - running, in detailed route
+     - 11,985
+     - 2,414.3
+     - 9
+     - +1,154.7 / +1,520.5
+     - +50.0 / +16.9
+     - 0 of 12,660
+     - 0
+     - 120 min
+     - passed
    * - ``szp_issue``
      -
      -
@@ -444,7 +451,7 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      -
      -
      -
-     - waiting, after a first attempt stopped in pin placement
+     - running since 03:53 UTC, after a first attempt stopped in pin placement
    * - ``szp_rate``
      -
      -
@@ -486,6 +493,14 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      -
      - waiting
 
+Hold repair placed 2,568 buffers in the framer during clock tree synthesis
+and none after global route, and the routed framer keeps 21.9 ps of its 25 ps
+margin at BC. The decision took 4,006 hold buffers in clock tree synthesis and
+57 after global route and keeps 16.9 ps at BC, and the rate unit took 819 and
+none. Detailed route took 42 of the framer's 47 minutes and 102 of the
+decision's 120, where the router needed five passes (2,489, 323, 322, 3 and 0
+violations, most of them end-of-line keep-outs on M2). The framer peaked at
+2.0 GB and the decision at 3.6 GB.
 
 ``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
 Verilog with the platform's cell models, from unknown values through reset,
