@@ -499,7 +499,7 @@ margin at BC. The decision took 4,006 hold buffers in clock tree synthesis and
 57 after global route and keeps 16.9 ps at BC, and the rate unit took 819 and
 none. Detailed route took 42 of the framer's 47 minutes and 102 of the
 decision's 120, where the router needed five passes (2,489, 323, 322, 3 and 0
-violations, most of them end-of-line keep-outs on M2). The framer peaked at
+violations, the largest share end-of-line keep-outs on M2). The framer peaked at
 2.0 GB and the decision at 3.6 GB.
 
 ``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
