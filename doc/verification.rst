@@ -493,14 +493,14 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      -
      - waiting
 
-Hold repair placed 2,568 buffers in the framer during clock tree synthesis
-and none after global route, and the routed framer keeps 21.9 ps of its 25 ps
+Hold repair placed 2,568 buffers in the framer during clock tree synthesis and
+none after global route, and the routed framer keeps 21.9 ps of its 25 ps
 margin at BC. The decision took 4,006 hold buffers in clock tree synthesis and
 57 after global route and keeps 16.9 ps at BC, and the rate unit took 819 and
 none. Detailed route took 42 of the framer's 47 minutes and 102 of the
 decision's 120, where the router needed five passes (2,489, 323, 322, 3 and 0
-violations, the largest share end-of-line keep-outs on M2). The framer peaked at
-2.0 GB and the decision at 3.6 GB.
+violations, the largest share end-of-line keep-outs on M2). The framer peaked
+at 2.0 GB and the decision at 3.6 GB.
 
 ``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
 Verilog with the platform's cell models, from unknown values through reset,
