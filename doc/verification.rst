@@ -558,19 +558,21 @@ below. Each gate-level test build took 20 to 25 minutes on the shared machine.
      - passed
    * - ``szp_egress``
      - passed
-     -
-     -
+     - passed
+     - passed
    * - ``szp_config``
      - passed
-     -
-     -
+     - passed
+     - passed
    * - ``szp_kill_sweep``
      - passed
-     -
-     -
+     - passed
+     - passed
 
 The kill sweep's ``make gate-sim`` ran its layout netlist at 16 accounts and
 1,024 handles, and its ``make gate-test`` the netlist at the small build's
 sizes. The RTL of the configuration unit changed its outputs only 3 times in
 the 4,000 random cycles of ``make gate-sim``, so that compare shows little
-beyond reset.
+beyond reset. The epoch checker bound to ``szp_gate`` probes inside
+``u_config``, so ``make gate-test UNIT=szp_config`` leaves it out of the
+build.
