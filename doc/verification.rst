@@ -531,7 +531,7 @@ Without ``UNIT``, ``make pnr``, ``make gate-sim`` and ``make gate-test`` run
 every unit of ``PNR_UNITS`` in turn. Each of the gate targets uses the flow's
 synthesized netlist (``1_2_yosys.v``), so it can run as soon as the synthesis
 step of a unit's layout run is done. The results of this release are listed
-below. Each gate-level test build took 20 to 25 minutes on the shared machine.
+below. Each gate-level test build took 11 to 24 minutes on the shared machine.
 
 .. list-table::
    :header-rows: 1
