@@ -443,15 +443,15 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      - 120 min
      - passed
    * - ``szp_issue``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - running since 03:53 UTC, after a first attempt stopped in pin placement
+     - 9,624
+     - 1,038.1
+     - 0
+     - +622.1 / +904.9
+     - +51.9 / +16.3
+     - 0 of 9,990
+     - 0
+     - 28 min
+     - passed
    * - ``szp_rate``
      -
      -
@@ -461,7 +461,7 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      -
      -
      -
-     - running, in floorplan
+     - not finished when this table was written, in its second detailed route pass
    * - ``szp_egress``
      -
      -
@@ -471,7 +471,7 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      -
      -
      -
-     - waiting
+     - not run
    * - ``szp_config``
      -
      -
@@ -481,7 +481,7 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      -
      -
      -
-     - waiting
+     - not run
    * - ``szp_kill_sweep``
      -
      -
@@ -491,16 +491,20 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      -
      -
      -
-     - waiting
+     - not run
 
 Hold repair placed 2,568 buffers in the framer during clock tree synthesis and
 none after global route, and the routed framer keeps 21.9 ps of its 25 ps
-margin at BC. The decision took 4,006 hold buffers in clock tree synthesis and
-57 after global route and keeps 16.9 ps at BC, and the rate unit took 819 and
-none. Detailed route took 42 of the framer's 47 minutes and 102 of the
-decision's 120, where the router needed five passes (2,489, 323, 322, 3 and 0
-violations, the largest share end-of-line keep-outs on M2). The framer peaked
-at 2.0 GB and the decision at 3.6 GB.
+margin at BC. The decision took 4,006 and 57 hold buffers and keeps 16.9 ps at
+BC, the issue unit 1,978 and 53 and keeps 16.3 ps, and the rate unit 819 and
+none. Detailed route took 42 of the framer's 47 minutes, 21 of the issue
+unit's 28 and 102 of the decision's 120, where the router needed five passes
+(2,489, 323, 322, 3 and 0 violations, the largest share end-of-line keep-outs
+on M2). The runs peaked at 2.0 GB (framer), 3.6 GB (decision) and 5.2 GB
+(issue), and the rate unit's detailed route holds 6.8 GB. The egress,
+configuration and kill sweep runs were not started, because at most two layout
+runs share the machine and the rate run had not finished. Run them with ``make
+pnr UNIT=<module>`` one at a time.
 
 ``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
 Verilog with the platform's cell models, from unknown values through reset,
