@@ -43,6 +43,7 @@ foreach net [[ord::get_db_block] getNets] {
 puts "pnr_nets $routed $unrouted"
 """
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
+PEAK = re.compile(r"Peak memory: (\d+)KB")
 
 
 def fail(message):
@@ -56,15 +57,42 @@ def metrics(logs, stage):
 
 
 def run_time(logs):
-    """Sum the elapsed time of every stage log, in seconds."""
+    """Sum the elapsed time of every stage log, in seconds, and find the peak memory in GB."""
     total = 0.0
+    peak = 0
     for log in sorted(logs.glob("*.log")):
         for line in log.read_text(errors="replace").splitlines():
             match = ELAPSED.match(line)
             if match:
                 hours, minutes, seconds = match.groups()
                 total += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
-    return total
+                memory = PEAK.search(line)
+                if memory:
+                    peak = max(peak, int(memory.group(1)))
+    return total, peak / 1e6
+
+
+def synth_size(args, work, limit):
+    """Read the flow's synthesis statistics and refuse a unit too large to lay out here."""
+    stat = work / "reports" / "asap7" / args.unit / args.variant / "synth_stat.txt"
+    if not stat.exists():
+        return fail(f"no {stat}")
+    text = stat.read_text(errors="replace")
+
+    # Count the submodules that synthesis kept, each of which has one instance
+    modules, _, hierarchy = text.partition("=== design hierarchy ===")
+    if hierarchy:
+        cells = re.search(rf"^\s*(\d+)\s+\S+\s+{re.escape(args.unit)}$", hierarchy, re.M)
+    else:
+        cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", modules.partition(f"=== {args.unit} ===")[2], re.M)
+    if not cells:
+        return fail(f"{stat} holds no cell count of {args.unit}")
+    macros = sum(int(count) for count in re.findall(r"^\s*(\d+)\s+\S+\s+fake\w+$", modules, re.M))
+    count = int(cells.group(1))
+    print(f"pnr_check: {args.unit}: {count} cells as synthesized, {macros} of them macros", flush=True)
+    if count > limit:
+        return fail(f"{args.unit} maps to {count} cells, more than the {limit} that a layout run may take here")
+    return 0
 
 
 def corner_report(args, work, results):
@@ -95,12 +123,15 @@ def main():
     parser.add_argument("--work", required=True, help="WORK_HOME of the flow run")
     parser.add_argument("--unit", required=True, help="design name of the run")
     parser.add_argument("--variant", default="base", help="flow variant")
+    parser.add_argument("--cell-limit", type=int, help="check only the synthesized size against this limit")
     args = parser.parse_args()
     if not os.environ.get("FLOW_HOME"):
         return fail("FLOW_HOME is not set")
+    work = Path(args.work).resolve()
+    if args.cell_limit is not None:
+        return synth_size(args, work, args.cell_limit)
 
     # Find the final results
-    work = Path(args.work).resolve()
     logs = work / "logs" / "asap7" / args.unit / args.variant
     results = work / "results" / "asap7" / args.unit / args.variant
     for path in (results / "6_final.odb", results / "6_final.spef", logs / "6_report.json",
@@ -134,10 +165,10 @@ def main():
             nets = (int(words[1]), int(words[2]))
     if nets is None:
         return fail(f"the corner report holds no net count, see {work / 'pnr_check' / 'corners.log'}")
-    seconds = run_time(logs)
+    seconds, peak = run_time(logs)
 
     print(f"pnr_check: {args.unit}: {figures['cells']} standard cells, area {float(figures['area']):.1f} um^2, "
-          f"{figures['macros']} macros, run time {seconds / 60:.1f} min", flush=True)
+          f"{figures['macros']} macros, run time {seconds / 60:.1f} min, peak memory {peak:.1f} GB", flush=True)
     print(f"pnr_check: {args.unit}: {nets[0]} nets routed, {nets[1]} unrouted, {drc} router DRC violations")
     errors = []
     if nets[1]:

@@ -4,13 +4,14 @@
 # Each unit is run on its own, because the whole block (about 975,000 cells as
 # mapped in the small build) is far beyond what the flow routes on this
 # machine. A unit runs with the small build's parameters where it maps to fewer
-# than about 20,000 cells, to stay within two cores and 7 GB of the shared
-# machine. The framer and decision have no table and run as they are
-# instantiated. The rate unit runs with the small build's one session and 256
-# accounts (about 19,000 cells). The kill sweep with the small build's 256
-# accounts and 8,192 handles maps to about 56,000 cells, so it runs with 16
-# accounts and 1,024 handles, which keeps its 16 banks of 32 handles and
-# shortens the walk to two rows.
+# than about 40,000 cells, because a run of 60,000 cells takes 18 GB and the
+# machine is shared. The framer, decision and egress have no size parameter.
+# The kill sweep with the small build's 256 accounts and 8,192 handles maps to
+# 54,908 cells, so its layout runs with 16 accounts and 1,024 handles,
+# which keep its 16 banks of 32 handles and shorten the walk to two rows. Its
+# gate-level tests take a netlist of the small build's sizes instead. The
+# static and audit units are sized as in the small build, and they are not in
+# PNR_UNITS because they map to more than 40,000 cells at any size.
 UNIT ?= szp_framer
 
 SZP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
@@ -21,6 +22,11 @@ UNIT_PARAMS_szp_decision   =
 UNIT_PARAMS_szp_issue      = NUM_SESSIONS 1
 UNIT_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 16 NUM_HANDLES 1024
 UNIT_PARAMS_szp_rate       = NUM_SESSIONS 1 NUM_ACCOUNTS 256
+UNIT_PARAMS_szp_static     = NUM_INSTRUMENTS 4096
+UNIT_PARAMS_szp_audit      = NUM_ACCOUNTS 256
+UNIT_PARAMS_szp_config     = NUM_SESSIONS 1 NUM_ACCOUNTS 256 NUM_INSTRUMENTS 4096 NUM_HANDLES 8192
+
+GATE_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 256 NUM_HANDLES 8192
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(UNIT)
@@ -67,7 +73,12 @@ export PRE_GLOBAL_ROUTE_TCL = $(SZP_ROOT)/syn/szp_pnr_hold.tcl
 export HOLD_SLACK_MARGIN    = 25
 
 # Size the floorplan
-export CORE_UTILIZATION    ?= 40
+# The die edge holds about 10 pins per um on M4 and M5. The issue unit and the
+# kill sweep have more port bits than a die at 40 % utilization can place on
+# its edge (2,128 and 9,260), so they get a larger die.
+UNIT_UTILIZATION_szp_issue      = 25
+UNIT_UTILIZATION_szp_kill_sweep = 9
+export CORE_UTILIZATION    ?= $(or $(UNIT_UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       ?= 0.60

@@ -71,20 +71,27 @@ def read_header(source, unit):
         return None
     position = match.end()
     parameters = {}
-    hash_mark = re.compile(r"\s*(import\s+[\w:*,\s]+;\s*)?#\s*\(")
+    hash_mark = re.compile(r"\s*(import\s+[\w:*,\s]+;\s*)*#\s*\(")
     found = hash_mark.match(text, position)
     if found:
         start = found.end() - 1
         end = closing(text, start)
+        local = False
         for item in split_top(text[start + 1:end - 1]):
             item = item.strip()
-            assign = re.match(r"(?:parameter\s+)?.*?(\w+)\s*=\s*(.+)$", item, re.S)
-            if assign:
+
+            # Skip the local parameters, which no instance can set
+            keyword = re.match(r"(parameter|localparam)\b", item)
+            if keyword:
+                local = keyword.group(1) == "localparam"
+            assign = re.match(r".*?(\w+)\s*=\s*(.+)$", item, re.S)
+            if assign and not local:
                 parameters[assign.group(1)] = " ".join(assign.group(2).split())
         position = end
     start = text.index("(", position)
     end = closing(text, start)
-    ports = [re.findall(r"\w+", item)[-1] for item in split_top(text[start + 1:end - 1])]
+    ports = [re.findall(r"\w+", re.sub(r"\[[^\]]*\]", " ", item))[-1]
+             for item in split_top(text[start + 1:end - 1])]
     semicolon = text.index(";", end)
     return text[match.start():semicolon + 1], parameters, ports
 
@@ -99,7 +106,7 @@ def netlist_ports(text, unit):
 
 def write_wrapper(path, unit, header, parameters, overrides, rtl_ports, gate_ports):
     """Write the unit's module: the netlist where the parameters match its run, the RTL elsewhere."""
-    condition = " && ".join(f"({name} == {overrides.get(name, value)})"
+    condition = " && ".join(f"({name} == ({overrides.get(name, value)}))"
                             for name, value in parameters.items()) or "1"
     lines = [f"// {unit} with its synthesized netlist", "", header, ""]
     lines.append(f"  if ({condition}) begin : g_netlist")
@@ -183,6 +190,16 @@ def main():
     binds = [line for line in sources if line.startswith("rtl/sva/") and
              re.search(rf"^\s*bind\s+{args.unit}\b", (ROOT / line).read_text(), re.M)]
 
+    # Find the checkers bound elsewhere that reach into an instance of the unit
+    instances = set()
+    for line in sources:
+        if not line.startswith(("-", "+")):
+            instances.update(re.findall(rf"^\s*{args.unit}\s*(?:#\s*\(.*?\)\s*)?(\w+)\s*\(",
+                                        strip_comments((ROOT / line).read_text()), re.M | re.S))
+    probes = [line for line in sources if line.startswith("rtl/sva/") and line not in binds and
+              any(re.search(rf"\b{name}\.\w", strip_comments((ROOT / line).read_text()))
+                  for name in instances)]
+
     # Rename the RTL and the netlist
     out = Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -214,10 +231,17 @@ def main():
         copy.write_text(re.sub(rf"^(\s*bind\s+){args.unit}\b", rf"\1{args.unit}_rtl",
                                (ROOT / bind).read_text(), flags=re.M))
         replace[bind] = [copy]
+
+    # Leave out those checkers, because the netlist has none of the signals they probe
+    for probe in probes:
+        replace[probe] = []
     cells_used = len(re.findall(r"^\s*\w+_ASAP7_75t_R\s", text, re.M))
     print(f"gate-test: {args.unit} netlist with {cells_used} cells and "
           f"{len(gate_modules)} modules, checkers rebound to the RTL: {' '.join(binds) or 'none'}",
           flush=True)
+    if probes:
+        print(f"gate-test: checkers left out, because they probe inside {' '.join(sorted(instances))}: "
+              f"{' '.join(probes)}", flush=True)
 
     # Add the macro models that the netlist uses
     macros = []
