@@ -743,3 +743,10 @@ the 4,000 random cycles of ``make gate-sim``, so that compare shows little
 beyond reset. The epoch checker bound to ``szp_gate`` probes inside
 ``u_config``, so ``make gate-test UNIT=szp_config`` leaves it out of the
 build.
+
+The gate-level runs of the configuration unit and the kill sweep were made on
+their RTL before the last changes of this release (the instrument limit
+table's read ahead and the sweep's row chosen a cycle ahead) and have not been
+repeated. The framer, decision and issue units were laid out from sources that
+this release leaves unchanged apart from the RAM wrappers' read-ahead option,
+which the decision's tables leave off.
