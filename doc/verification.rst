@@ -341,8 +341,7 @@ and the three invariants below.
        ``reset_registers`` (ready signals at every edge of reset, the first
        transfer on every port, a reset alone, in mid-traffic, during the
        initialization sweep and for one cycle), ``reset_first_edge`` (the
-       same with the outputs also checked at the first edge of reset, a
-       known issue because ``irq`` is still high there),
+       same with the outputs also checked at the first edge of reset),
        ``reset_mid_traffic``, ``kill_reset``
    * - Reset values of every register, reads after writes of every
        read-write register, a read and a write accepted together
