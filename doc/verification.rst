@@ -749,3 +749,211 @@ table's read ahead and the sweep's row chosen a cycle ahead) and have not been
 repeated. The framer, decision and issue units were laid out from sources that
 this release leaves unchanged apart from the RAM wrappers' read-ahead option,
 which the decision's tables leave off.
+
+Results of release 1.0
+----------------------
+
+The README gives one line per figure. This section says how each was taken
+and what was not run. Every run below was made on the release's RTL unless it
+says otherwise, on a shared 8-core machine.
+
+``.ci/run`` ran once on a fresh clone of the release with an empty ``HOME``
+and all eight cores (``JOBS`` is the core count), while synthesis and the
+long tests ran beside it. It was not repeated on two cores for this release.
+An earlier tree took 5,318 s on two pinned cores with ``JOBS=2``, of which the
+test stage took 3,878 s, because the top-level testbench builds take about
+3,500 CPU seconds and the runs about 3,900, and each large-build test spends
+about 21 CPU seconds clearing 65,536 handles after reset at about 3,500
+cycles a second.
+
+``make test-long`` ran its 21 tests on the release's RTL with three jobs, and
+all of them passed. ``throughput_200k`` sent 200,000 orders and 199,326 reports
+on four sessions in 300,250 cycles with 236 commits, with no cycle of
+``tvalid`` high and ``tready`` low on any input and a latency of 20 and 20.
+``throughput_200k_three_sessions`` sent 199,998 orders and 199,733 reports in
+400,340 cycles, also without backpressure.
+
+``make formal`` proves its 15 tasks in CI. ``make formal-long`` was not run as
+one target for this release. Its new tasks were run one by one on the
+release's proofs: the narrow-ledger exposure tasks to 22 cycles (order
+1,253 s, release 2,276 s, net 996 s, each with ``bitwuzla``) and the epoch
+reads with a free staging hold to 26 cycles (1,563 s). The Formal proofs
+guide gives the depths and the argument that carries the narrow ledger to
+full width.
+
+Each unit of the small build was synthesized and timed on the release's RTL
+in one run of ``make synth-units-small``, which also checked every connection
+between units with feed-throughs traced. The large build's units were timed
+one at a time with ``make synth-unit-large UNIT=<unit>``, some of them on
+earlier trees as the table says, because one run of the largest units takes
+two to three hours.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Large unit
+     - Tree
+     - Cells
+     - Macros
+     - Worst slack after buffering
+     - Failing endpoints
+   * - ``szp_kill``
+     - the release's sweep, before one always-true term was dropped from its
+       visit accept
+     - 1,154,219
+     - 384
+     - +341.6 ps
+     - 0
+   * - ``szp_config``
+     - before the account table's figures were read apart
+     - 49,457
+     - 540
+     - +678.2 ps
+     - 0
+   * - ``szp_lookup``
+     - before the rows were chosen after the hash and the positions full
+       flag was registered
+     - 298,319
+     - 7,936
+     - +76.1 ps
+     - 0
+   * - ``szp_order_table``
+     - before the exchange with the execution lane was registered
+     - 523,517
+     - 11,776
+     - -85.1 ps
+     - 147, all from ``link.exec_fwd``
+   * - ``szp_exposure``
+     - an earlier tree
+     - 593,043
+     - 9,792
+     - +163.7 ps
+     - 0
+   * - ``szp_audit``
+     - an earlier tree
+     - 58,068
+     - 377
+     - +846.0 ps
+     - 0
+
+The large order table's Yosys pass took 7,654 s and peaked at 5.0 GB, and the
+large lookup's took 4,679 s at 3.5 GB. Their read address pins had 1,397.9 ps
+(``raddr_in``) and 1,272.7 ps (``ren_in``) against the 1,890 ps that the order
+table's tiles need, and 194.4 ps and 95.4 ps against the lookup's 810 ps. The
+other large units were met on earlier trees and their sources changed little
+since.
+
+Known issues
+------------
+
+The README lists each known issue in one line. This is the detail.
+
+Targets and timing
+~~~~~~~~~~~~~~~~~~
+
+* ``mass_cancel_single`` and ``mass_cancel_single_large`` end at Tk+6,061 and
+  Tk+6,175 against Tk+6,000. A gate cancel is six beats, so 1,000 gate cancels
+  on one ``m_ord`` need 6,000 cycles by themselves. Spread over four sessions
+  the same kill ends at Tk+1,675 (``mass_cancel_spread``).
+* The large order table has not been timed on the release's RTL, because one
+  run takes about two and a half hours. On the tree before the exchange was
+  registered it missed by 85.1 ps on 147 endpoints, all on the paths from
+  ``link.exec_fwd`` that the registered exchange removes. The small build's
+  order table meets the clock on the release's RTL.
+* A tiled RAM's read address must keep a slack after buffering of at least
+  the wire delay across its tiles (Read address timing in the design
+  description). The large exposure ledger has 1,210.2 ps against 1,610 ps,
+  the large lookup 194.4 ps against 810 ps and the large order table
+  1,397.9 ps against 1,890 ps, because these readers form the address in the
+  read cycle. The wrappers can read a cycle ahead from register copies, but
+  these three units do not yet present their reads a cycle early. The lookup
+  and order table figures are from the trees given above.
+* The ``s_exe`` hold path from the kill unit into the framers, top-level glue
+  and the wires between units are not timed, because no whole-block run was
+  made.
+
+Layout and gate level
+~~~~~~~~~~~~~~~~~~~~~
+
+* ``make pnr`` passed for the framer, decision and issue units. The rate unit
+  was still in detailed route at the release, and the egress, configuration
+  and kill sweep runs were not started, because layout runs of 20,000 to
+  40,000 cells take one to two hours each on the shared machine.
+* The audit (51,397 cells) and static (46,226 cells) units are over the
+  40,000-cell limit of a layout run here, and the lookup, order table,
+  exposure and execution lane have no layout size.
+* The gate-level runs of the configuration unit and the kill sweep were made
+  on their RTL before the last changes of this release. The configuration
+  unit's ``make gate-sim`` compare saw only 3 output changes in 4,000 random
+  cycles.
+
+Proofs
+~~~~~~
+
+* The exposure forwarding proof covers the whole window only with a 16-bit
+  notional ledger. That it holds at 104 bits rests on the linearity argument
+  in the Formal proofs guide, which is not itself proven.
+* The epoch reads are proven to 26 cycles in ``make formal-long`` and 20 in
+  ``make formal``. A read of the new version after a second commit that
+  follows a staging write needs about 36 cycles, and runs to that depth and
+  an ``abc pdr`` run did not finish, so that case is checked in simulation by
+  ``szp_epoch_proof_chk`` only.
+* ``CAPACITY_POSITIONS``, the fill's anomaly bit 6 while five or more
+  positions removals wait, and ``CAPACITY_COID`` after four orders ended in
+  the last 256 cycles are free outcomes whose bounds are argued and not
+  proven, so their checks are weak under busy traffic, and no test makes the
+  design report a fill full where the model would let it take an entry.
+* The order lane's write at L assumes that the execution lane's copy of the
+  order agrees with its own (generation and reservation toggle). Assertions of
+  ``szp_order_table_chk`` check this in every simulation, and it is not
+  proven.
+* The kill sweep's bound on the read of a block, after the row was chosen a
+  cycle ahead, is argued within the specification's terms. The sweep checker
+  holds a tighter bound in every test, and neither is proven.
+
+Testbench
+~~~~~~~~~
+
+* ``coid_stash`` has no large form, because keys that share both rows of the
+  large COID table take about 2^28 hashes each, and its ports do not show
+  whether a refusal came from an order further ahead or from the stash.
+* After a gate cancel dropped at L, the testbench holds an ``s_ord`` stall to
+  a bound rather than the exact cycle when a sweep match lies in a lower block
+  or another kill is in progress, because the specification gives the read
+  of a block only by that bound.
+* The check that ``s_exe`` takes no beat while four or more gate cancels after
+  refused cancels wait counts one dropped at L only up to the slot of the
+  record that ruled it out, because such a gate cancel shows no slot.
+* The scoreboard takes an idle ``m_aud`` from 32 cycles after a report's L as
+  proof that no flagged record follows, and drops the stalls still waiting for
+  judgement at a reset. Both are the testbench's margins, not figures of the
+  specification.
+* ``s_ref`` stalls are not judged, and the epoch limit check skips the
+  instrument limits while an instrument command leaves the index uncertain.
+* The reset tests ``reset_registers``, ``register_refusals`` and
+  ``reset_first_edge`` have no large-build form.
+
+Specification and design choices
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A venue that refuses forever gets one gate cancel per refusal, bounded only
+  by the pacing and the rule of eight, because a limit would leave a live
+  order under a kill with no cancel.
+* A ``COMMIT`` write while 16 commit records wait is answered SLVERR, because
+  the commit queue holds 16.
+* Only accepted gate cancels are audited, because a gate cancel dropped at L
+  leaves no output.
+* Kill releases are refused with SLVERR while a sweep is pending or running,
+  so that a release never lets a new order into a sweep.
+* The execution-lane audit record carries the epoch in force at its L,
+  because the slot carries no epoch for reports.
+* A RAM wrapper's staged write can land once at the first clock edge of reset
+  from power-up register values, because the staged enable is reset only from
+  that edge. The tables are cleared after reset, so no row survives it.
+* The interface specification does not say what a write of a
+  ``KILL_SESSION`` bit at or above ``NUM_SESSIONS`` does, whether a read of a
+  write-only register is refused, what staging the global table at an index
+  other than 0 does, which staging error wins when several apply, whether the
+  hit bit of ``READ_STATUS`` survives a later write of a ``READ_*`` register,
+  or how bit 0 of ``STATUS`` can be read while the AXI4-Lite port is not ready
+  during initialization. The tests do not exercise these cases.
