@@ -805,8 +805,9 @@ two to three hours.
      - +341.6 ps
      - 0
    * - ``szp_config``
-     - before the account table's figures were read apart
-     - 49,457
+     - with the instrument table's read ahead, before its read-ahead port
+       was driven only where a table reads ahead
+     - 50,728
      - 540
      - +678.2 ps
      - 0
