@@ -203,7 +203,7 @@ progress, and from the bound on the last block otherwise, so in the latter
 case the check uses a bound and not the exact cycle. An order that had a
 cancel pending at the boundary counts only when the venue refused that cancel
 at an L two or more cycles before the bound on the last block. In the kill
-tests of this release every ``s_ord`` stall was explained without a dropped
+tests of this tree every ``s_ord`` stall was explained without a dropped
 gate cancel, so none was judged against such a window.
 
 A stall of ``s_exe`` is legal only in a cycle in which four or more gate
@@ -568,7 +568,7 @@ extracted wires, counts the nets without a wire and reads the router's DRC
 count, and it fails the target on any unrouted net, any DRC violation, any
 negative slack or any missing figure. The run time is the sum of the flow's
 stage times, on a machine shared with other jobs (a load of about 30 on 8
-cores). The table gives the runs of this release with ``make pnr
+cores). The table gives the runs of this tree with ``make pnr
 UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
 
 .. list-table::
@@ -696,7 +696,7 @@ found a reject that matched no record.
 Without ``UNIT``, ``make pnr``, ``make gate-sim`` and ``make gate-test`` run
 every unit of ``PNR_UNITS`` in turn. Each of the gate targets uses the flow's
 synthesized netlist (``1_2_yosys.v``), so it can run as soon as the synthesis
-step of a unit's layout run is done. The results of this release are listed
+step of a unit's layout run is done. The results of this tree are listed
 below. Each gate-level test build took 11 to 24 minutes on the shared machine.
 
 .. list-table::
@@ -744,29 +744,29 @@ beyond reset. The epoch checker bound to ``szp_gate`` probes inside
 build.
 
 The gate-level runs of the configuration unit and the kill sweep were made on
-their RTL before the last changes of this release (the instrument limit
+their RTL before their last changes (the instrument limit
 table's read ahead and the sweep's row chosen a cycle ahead) and have not been
 repeated. The framer, decision and issue units were laid out from sources that
-this release leaves unchanged apart from the RAM wrappers' read-ahead option,
+this tree leaves unchanged apart from the RAM wrappers' read-ahead option,
 which the decision's tables leave off.
 
-Results of release 1.0
-----------------------
+Results of this tree
+--------------------
 
 The README gives one line per figure. This section says how each was taken
-and what was not run. Every run below was made on the release's RTL unless it
+and what was not run. Every run below was made on this tree's RTL unless it
 says otherwise, on a shared 8-core machine.
 
-``.ci/run`` ran once on a fresh clone of the release with an empty ``HOME``
+``.ci/run`` ran on a fresh clone of this tree with an empty ``HOME``
 and all eight cores (``JOBS`` is the core count), while synthesis and the
-long tests ran beside it. It was not repeated on two cores for this release.
+long tests ran beside it. It was not repeated on two cores for this tree.
 An earlier tree took 5,318 s on two pinned cores with ``JOBS=2``, of which the
 test stage took 3,878 s, because the top-level testbench builds take about
 3,500 CPU seconds and the runs about 3,900, and each large-build test spends
 about 21 CPU seconds clearing 65,536 handles after reset at about 3,500
 cycles a second.
 
-``make test-long`` ran its 21 tests on the release's RTL with three jobs, and
+``make test-long`` ran its 21 tests on this tree's RTL with three jobs, and
 all of them passed. ``throughput_200k`` sent 200,000 orders and 199,326 reports
 on four sessions in 300,250 cycles with 236 commits, with no cycle of
 ``tvalid`` high and ``tready`` low on any input and a latency of 20 and 20.
@@ -774,14 +774,13 @@ on four sessions in 300,250 cycles with 236 commits, with no cycle of
 400,340 cycles, also without backpressure.
 
 ``make formal`` proves its 15 tasks in CI. ``make formal-long`` was not run as
-one target for this release. Its new tasks were run one by one on the
-release's proofs: the narrow-ledger exposure tasks to 22 cycles (order
+one target on this tree. Its new tasks were run one by one: the narrow-ledger exposure tasks to 22 cycles (order
 1,253 s, release 2,276 s, net 996 s, each with ``bitwuzla``) and the epoch
 reads with a free staging hold to 26 cycles (1,563 s). The Formal proofs
 guide gives the depths and the argument that carries the narrow ledger to
 full width.
 
-Each unit of the small build was synthesized and timed on the release's RTL
+Each unit of the small build was synthesized and timed on this tree's RTL
 in one run of ``make synth-units-small``, which also checked every connection
 between units with feed-throughs traced. The large build's units were timed
 one at a time with ``make synth-unit-large UNIT=<unit>``, some of them on
@@ -798,7 +797,7 @@ two to three hours.
      - Worst slack after buffering
      - Failing endpoints
    * - ``szp_kill``
-     - the release's sweep, before one always-true term was dropped from its
+     - this tree's sweep, before one always-true term was dropped from its
        visit accept
      - 1,154,219
      - 384
@@ -856,11 +855,11 @@ Targets and timing
   Tk+6,175 against Tk+6,000. A gate cancel is six beats, so 1,000 gate cancels
   on one ``m_ord`` need 6,000 cycles by themselves. Spread over four sessions
   the same kill ends at Tk+1,675 (``mass_cancel_spread``).
-* The large order table has not been timed on the release's RTL, because one
+* The large order table has not been timed on this tree's RTL, because one
   run takes about two and a half hours. On the tree before the exchange was
   registered it missed by 85.1 ps on 147 endpoints, all on the paths from
   ``link.exec_fwd`` that the registered exchange removes. The small build's
-  order table meets the clock on the release's RTL.
+  order table meets the clock on this tree's RTL.
 * A tiled RAM's read address must keep a slack after buffering of at least
   the wire delay across its tiles (Read address timing in the design
   description). The large exposure ledger has 1,210.2 ps against 1,610 ps,
@@ -877,14 +876,14 @@ Layout and gate level
 ~~~~~~~~~~~~~~~~~~~~~
 
 * ``make pnr`` passed for the framer, decision and issue units. The rate unit
-  was still in detailed route at the release, and the egress, configuration
+  was still in detailed route when this list was written, and the egress, configuration
   and kill sweep runs were not started, because layout runs of 20,000 to
   40,000 cells take one to two hours each on the shared machine.
 * The audit (51,397 cells) and static (46,226 cells) units are over the
   40,000-cell limit of a layout run here, and the lookup, order table,
   exposure and execution lane have no layout size.
 * The gate-level runs of the configuration unit and the kill sweep were made
-  on their RTL before the last changes of this release. The configuration
+  on their RTL before their last changes. The configuration
   unit's ``make gate-sim`` compare saw only 3 output changes in 4,000 random
   cycles.
 

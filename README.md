@@ -9,8 +9,6 @@ client exactly 20 cycles after its last beat. Execution reports from the venue
 keep the gate's ledgers current, you can rewrite the limit tables through
 AXI4-Lite while orders flow, and every decision leaves an audit record.
 
-This is release 1.0, measured on commit e264809.
-
 ```
  client TCP engine                                            venue TCP engine
   s_ord[s] --> framer --+                                 +--> m_ord[s]  accepts, gate cancels
@@ -56,7 +54,7 @@ and known issue in `doc/verification.rst`.
 `make lint elab formal test coverage mutants` is the test command. `.ci/run`
 installs what it needs and runs it one target at a time. It needs Verilator
 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, Yices, Bitwuzla, ccache
-and Python 3. The release targets `make test-long`, `make formal-long`,
+and Python 3. The targets `make test-long`, `make formal-long`,
 `make synth-units-small`, `make synth-unit-large UNIT=<unit>`, `make pnr`,
 `make gate-sim` and `make gate-test` need the OpenROAD flow with its ASAP7
 platform (`FLOW_HOME`) where they synthesize, and `make model` needs Debian's
@@ -64,9 +62,9 @@ platform (`FLOW_HOME`) where they synthesize, and `make model` needs Debian's
 
 ## Results
 
-Measured on commit e264809's RTL on a shared 8-core machine. How each figure
-was taken, and what was not run, is in the verification guide (Results of
-release 1.0).
+Measured on the RTL of commit e264809 on a shared 8-core machine. How each
+figure was taken, and what was not run, is in the verification guide (Results
+of this tree). Release 1.0 waits for the layout of the units of known issue 5.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
