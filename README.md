@@ -54,11 +54,10 @@ and known issue in `doc/verification.rst`.
 `make lint elab formal test coverage mutants` is the test command. `.ci/run`
 installs what it needs and runs it one target at a time. It needs Verilator
 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, Yices, Bitwuzla, ccache
-and Python 3. The targets `make test-long`, `make formal-long`,
-`make synth-units-small`, `make synth-unit-large UNIT=<unit>`, `make pnr`,
-`make gate-sim` and `make gate-test` need the OpenROAD flow with its ASAP7
-platform (`FLOW_HOME`) where they synthesize, and `make model` needs Debian's
-`rumur`.
+and Python 3. Before a release you also run `make test-long` and
+`make formal-long`. `make synth-units-small`, `make synth-unit-large UNIT=<unit>`,
+`make pnr`, `make gate-sim` and `make gate-test` need the OpenROAD flow with its
+ASAP7 platform (`FLOW_HOME`), and `make model` needs Debian's `rumur`.
 
 ## Results
 
