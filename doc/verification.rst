@@ -615,15 +615,15 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      - 28 min
      - passed
    * - ``szp_rate``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not finished when this table was written, in its second detailed route pass
+     - 20,692
+     - 4,853.3
+     - 6
+     - +392.2 / +950.5
+     - +50.2 / +27.1
+     - 0 of 19,621
+     - 0
+     - 128 min
+     - passed
    * - ``szp_egress``
      -
      -
@@ -663,9 +663,10 @@ none. Detailed route took 42 of the framer's 47 minutes, 21 of the issue
 unit's 28 and 102 of the decision's 120, where the router needed five passes
 (2,489, 323, 322, 3 and 0 violations, the largest share end-of-line keep-outs
 on M2). The runs peaked at 2.0 GB (framer), 3.6 GB (decision) and 5.2 GB
-(issue), and the rate unit's detailed route holds 6.8 GB. The egress,
-configuration and kill sweep runs were not started, because at most two layout
-runs share the machine and the rate run had not finished. Run them with ``make
+(issue) and 7.6 GB (rate). The egress, configuration and kill sweep runs
+were not started, because at most two layout runs share the machine and the
+rate run took over two hours. The rate unit was laid out before its limit
+read ports gained the read-ahead signals, which it ties to zero. Run them with ``make
 pnr UNIT=<module>`` one at a time.
 
 ``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
@@ -875,10 +876,10 @@ Targets and timing
 Layout and gate level
 ~~~~~~~~~~~~~~~~~~~~~
 
-* ``make pnr`` passed for the framer, decision and issue units. The rate unit
-  was still in detailed route when this list was written, and the egress, configuration
-  and kill sweep runs were not started, because layout runs of 20,000 to
-  40,000 cells take one to two hours each on the shared machine.
+* ``make pnr`` passed for the framer, decision, issue and rate units. The
+  egress, configuration and kill sweep runs were not started, because layout
+  runs of 20,000 to 40,000 cells take one to two hours each on the shared
+  machine.
 * The audit (51,397 cells) and static (46,226 cells) units are over the
   40,000-cell limit of a layout run here, and the lookup, order table,
   exposure and execution lane have no layout size.

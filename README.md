@@ -80,7 +80,7 @@ of this tree). Release 1.0 waits for the layout of the units of known issue 5.
 | CI run | under 120 minutes, aim 30 | @CITIME@ | `bash .ci/run` |
 | Clock, small build, per unit and between units | no negative slack at 2,560 ps | @SMALL@ | `make synth-units-small` |
 | Clock, large build, per unit | no negative slack at 2,560 ps | `szp_kill` +341.6 ps, `szp_config` +678.2 ps; `szp_lookup` +76.1 ps and `szp_order_table` -85.1 ps on earlier trees (known issue 2) | `make synth-unit-large UNIT=<unit>` |
-| Layout per unit | routed, no DRC, no negative slack at WC and BC | `szp_framer`, `szp_decision` and `szp_issue` pass (hold at BC +21.9, +16.9, +16.3 ps); others known issues 5, 6 | `make pnr` |
+| Layout per unit | routed, no DRC, no negative slack at WC and BC | `szp_framer`, `szp_decision`, `szp_issue` and `szp_rate` pass (hold at BC +21.9, +16.9, +16.3, +27.1 ps); others known issues 5, 6 | `make pnr` |
 | Gate-level netlists | leave reset known, pass top-level tests | framer, decision, issue, rate, egress, configuration and kill sweep pass `accept_basic` and `kill_account` | `make gate-sim`, `make gate-test` |
 
 ## Known issues
@@ -89,7 +89,7 @@ of this tree). Release 1.0 waits for the layout of the units of known issue 5.
 2. The large order table is not timed on this RTL, because one run takes about 2.5 hours. An earlier tree missed 85.1 ps in the since-registered exchange.
 3. Read address margins are missed by the large exposure ledger, lookup and order table, because these readers still form the address in the read cycle.
 4. The `s_exe` hold path into the framers, top-level glue and the wires between units are not timed, because no whole-block run was made.
-5. Layout of the rate, egress, configuration and kill sweep units is unfinished, because each run takes one to two hours on the shared machine.
+5. Layout of the egress, configuration and kill sweep units has not been run, because each run takes one to two hours on the shared machine.
 6. The audit and static units exceed the 40,000-cell layout limit, and the lookup, order table, exposure and execution lane have no layout size.
 7. The gate-level runs of the configuration unit and kill sweep predate their last RTL changes, because each gate-level build takes 11 to 24 minutes.
 8. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
