@@ -783,7 +783,14 @@ full width.
 
 Each unit of the small build was synthesized and timed on this tree's RTL
 in one run of ``make synth-units-small``, which also checked every connection
-between units with feed-throughs traced. The large build's units were timed
+between units with feed-throughs traced. Every one of the 16 unit instances
+meets the clock after buffering. The least slack is the exposure unit's
+(+100.9 ps, 301,631 cells and 1,188 macros), followed by the order table
+(+139.2 ps), the lookup (+145.6 ps) and the execution lane (+303.7 ps). The
+check found 13,237 port-bit connections between units and 8,306 chains through
+feed-throughs (13 of them with a bounded input-to-output slack), with a worst
+slack of +191.7 ps (``lookup.ord_ai_write_valid`` into the exposure unit) and
+none failing. The run took about 55 minutes. The large build's units were timed
 one at a time with ``make synth-unit-large UNIT=<unit>``, some of them on
 earlier trees as the table says, because one run of the largest units takes
 two to three hours.
