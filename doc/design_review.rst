@@ -149,7 +149,7 @@ case yet.
      - ``.ci/run`` pinned to two cores took 119 minutes, because every testbench was built twice (once with coverage) as one C++ file, and every mutant rebuilt its whole testbench and ran its test to the end.
      - major
      - One build with assertions and coverage serves ``make test`` and ``make coverage``, Verilator's C++ is split into files that compile side by side and that ccache reuses, and a mutant run stops at its first failing check. Measured to the end on two pinned cores of a loaded machine, the tree before the kill sweep change took 7,404 s, of which the test stage took 5,738 s (100 CPU minutes of builds and 125 of test runs), so the aim is not met.
-     - ``.ci/run`` (stage times in the README)
+     - ``.ci/run`` (stage times in the verification guide)
    * - C-2
      - ``random_kill_live`` stopped sending the gate cancels of session kill #18 for 884 cycles. Its sweep found about 500 orders whose gate cancels of an earlier kill the venue had not answered, and each took a slot and a credit until L dropped it.
      - critical

@@ -759,8 +759,11 @@ and what was not run. Every run below was made on this tree's RTL unless it
 says otherwise, on a shared 8-core machine.
 
 ``.ci/run`` ran on a fresh clone of this tree with an empty ``HOME``
-and all eight cores (``JOBS`` is the core count), while synthesis and the
-long tests ran beside it. It was not repeated on two cores for this tree.
+and all eight cores (``JOBS`` is the core count), while synthesis ran beside
+it, and passed in 1,033 s: lint 23 s, elab 54 s, formal 166 s, test 677 s,
+coverage 6 s and mutants 107 s. ``make test`` passed 246 of its 248 tests,
+the other two being the known issue of the mass cancel on one session, and
+every one of the 127 top-level tests measured a latency of 20 and 20. It was not repeated on two cores for this tree.
 An earlier tree took 5,318 s on two pinned cores with ``JOBS=2``, of which the
 test stage took 3,878 s, because the top-level testbench builds take about
 3,500 CPU seconds and the runs about 3,900, and each large-build test spends

@@ -77,7 +77,7 @@ of this tree). Release 1.0 waits for the layout of the units of known issue 5.
 | RTL coverage | 90 % of lines and branches, every cover point | 98.6 % and 98.6 % (large), 98.7 % and 98.6 % (small), no exclusion, 58 of 58 points | `make coverage` |
 | Mutants | every row killed or waived | 38 of 40 killed (21 in control logic), M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
 | Lint and elaboration, both builds | clean | clean | `make lint`, `make elab` |
-| CI run | under 120 minutes, aim 30 | @CITIME@ | `bash .ci/run` |
+| CI run | under 120 minutes, aim 30 | Passed in 1,033 s on eight cores; two cores known issue 19 | `bash .ci/run` |
 | Clock, small build, per unit and between units | no negative slack at 2,560 ps | All 16 unit instances meet, worst `szp_exposure` +100.9 ps; 13,237 connections between units with 8,306 feed-through chains traced, worst +191.7 ps, none failing | `make synth-units-small` |
 | Clock, large build, per unit | no negative slack at 2,560 ps | `szp_kill` +341.6 ps, `szp_config` +678.2 ps; `szp_lookup` +76.1 ps and `szp_order_table` -85.1 ps on earlier trees (known issue 2) | `make synth-unit-large UNIT=<unit>` |
 | Layout per unit | routed, no DRC, no negative slack at WC and BC | `szp_framer`, `szp_decision`, `szp_issue` and `szp_rate` pass (hold at BC +21.9, +16.9, +16.3, +27.1 ps); others known issues 5, 6 | `make pnr` |
