@@ -1838,6 +1838,35 @@ After reset every limit entry is zero, so every account is disabled and every
 instrument rejects every order (``max_quantity`` 0) until you stage and commit
 limits.
 
+Corner cases
+~~~~~~~~~~~~
+
+These accesses are legal, and each has exactly the outcome given here.
+
+* ``KILL_SESSION`` keeps only its bits below ``NUM_SESSIONS``. The bits at and
+  above it are ignored by a write, read as 0 and kill nothing, and only the
+  kept bits count for the release rule of `Status and the interrupt`_. A write
+  that sets only such bits is answered OKAY and changes nothing.
+* A read of a write-only register (``COMMIT``, ``STAGE_CMD``, ``INSTR_CMD``,
+  ``KILL_CMD`` and ``READ_CMD``) is answered OKAY with data 0 and has no side
+  effect.
+* ``STAGE_TABLE`` stores the whole word written. The global table has one
+  entry, so a ``STAGE_CMD`` of 1 or 2 with ``STAGE_TABLE`` = 3 and
+  ``STAGE_INDEX`` other than 0 ends with error 1. A staging command that ends
+  with an error writes no table and leaves ``STAGE_DATA`` unchanged.
+* Where several staging errors apply, error 3 (``STAGE_TABLE`` above 3) wins
+  over error 1, and error 1 wins over error 2. Error 2 is checked only for a
+  write (``STAGE_CMD`` 1) to the instrument table. The error field keeps its
+  value until the next ``STAGE_CMD`` write is accepted, which clears it.
+* The hit bit of ``READ_STATUS`` and ``READ_DATA`` hold the result of the last
+  readback that completed, until the next readback completes. Writes of
+  ``READ_TABLE``, ``READ_INDEX`` and ``READ_KEY`` leave them unchanged, and so
+  does a ``READ_CMD`` write, while busy is set.
+* Bit 0 of ``STATUS`` is set during initialization, when the AXI4-Lite port
+  accepts no access, so every read that is accepted returns it as 0. A read
+  presented during initialization waits and is accepted in the first cycle
+  after initialization ends.
+
 Readback
 ~~~~~~~~
 
