@@ -1844,9 +1844,10 @@ Corner cases
 These accesses are legal, and each has exactly the outcome given here.
 
 * ``KILL_SESSION`` keeps only its bits below ``NUM_SESSIONS``. The bits at and
-  above it are ignored by a write, read as 0 and kill nothing, and only the
-  kept bits count for the release rule of `Status and the interrupt`_. A write
-  that sets only such bits is answered OKAY and changes nothing.
+  above it are ignored by a write, read as 0 and kill nothing. A write takes
+  effect through its bits below ``NUM_SESSIONS`` alone, as if the others were
+  0, and only those bits count for the release rule of `Status and the
+  interrupt`_.
 * A read of a write-only register (``COMMIT``, ``STAGE_CMD``, ``INSTR_CMD``,
   ``KILL_CMD`` and ``READ_CMD``) is answered OKAY with data 0 and has no side
   effect.
