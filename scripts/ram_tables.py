@@ -11,7 +11,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 
-# Arrays up to this many bits stay flops in the macro view
+# Arrays of fewer rows and at most this many bits stay flops in the macro view
+MACRO_ROWS = 128
 FLOP_BITS = 4096
 
 # Macro candidates of each wrapper's macro view: depth, width and footprint with the
@@ -118,7 +119,7 @@ def main():
         print(f"ram_tables: elaborating the {build} build", file=sys.stderr, flush=True)
         for path, wrapper, depth, width in find_rams(elaborate(f"rtl/szp_{build}.f", args.top)):
             ports, candidates, copies = WRAPPERS[wrapper]
-            if depth * width > FLOP_BITS:
+            if depth >= MACRO_ROWS or depth * width > FLOP_BITS:
                 macro, banks, columns = pick_macro(depth, width, candidates)
                 tiles = copies * banks * columns
             else:

@@ -17,7 +17,11 @@ module szp_ram_1rw #(
 );
 
 `ifdef SZP_SYNTH_MACROS
-  localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+  // Tile a table from 128 rows up even when its flops would fit, because its read
+  // multiplexer then costs more cells than a tile. The flow refuses larger flop arrays.
+  localparam int unsigned MACRO_ROWS = 128;
+  localparam int unsigned FLOP_BITS = 4096;
+  localparam bit USE_MACRO = DEPTH >= MACRO_ROWS || DEPTH * WIDTH > FLOP_BITS;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -122,6 +122,7 @@ module tb_szp_kill
   );
 
   string    test_name;
+  string    scenario;
   int       cycle;
   int       errors;
   int       seed;
@@ -485,20 +486,21 @@ module tb_szp_kill
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "kill_unit_summary";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = test_name;
     errors = 0;
     cancels = 0;
     dropped = 0;
     done_events = 0;
     return_delay = 12;
     drop_percent = 10;
-    hold_percent = (test_name == "kill_unit_summary") ? 20 : 0;
+    hold_percent = (scenario == "kill_unit_summary") ? 20 : 0;
     pace_gap = 0;
     pace_step = 0;
-    $display("Running %s with %0d handles", test_name, NUM_HANDLES);
+    $display("Running %s (%s) with %0d handles", test_name, scenario, NUM_HANDLES);
     reset_all();
     wait_init();
 
-    case (test_name)
+    case (scenario)
       "kill_unit_summary": run_summary();
       "kill_unit_sweep": run_sweep_timing();
       "kill_unit_verdict": run_verdict();
@@ -514,7 +516,7 @@ module tb_szp_kill
       "kill_unit_refusals": run_refusals();
       "kill_unit_reads": run_reads();
       default: begin
-        $display("ERROR unknown test %s", test_name);
+        $display("ERROR unknown scenario %s", scenario);
         $fatal(1);
       end
     endcase

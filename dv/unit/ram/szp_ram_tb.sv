@@ -4,16 +4,18 @@ module szp_ram_tb;
 
   // Shapes, with the macro that the selection rule gives in the macro view. Shapes 11
   // to 16 are the largest tables of each wrapper in the small and the large build, and
-  // the last is wide enough for one bank per write address copy. The macro view
+  // shape 17 is wide enough for one bank per write address copy. The macro view
   // narrows the two large-build tables of 1r1w and 2r1w to one column and keeps their
-  // depth, because thousands of tile models take Verilator too long. The last six
-  // present their reads a cycle ahead.
-  localparam int unsigned SHAPES = 24;
+  // depth, because thousands of tile models take Verilator too long. Shapes 18 to 23
+  // present their reads a cycle ahead. The last three sit at the row limit of the
+  // rule: a summary bank half of 128 rows, a one-bit account table and a 1r1w of 127
+  // rows that stays flops.
+  localparam int unsigned SHAPES = 27;
   localparam int unsigned KIND[SHAPES] = '{
-      0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 0, 0, 1, 1, 2, 2, 1, 0, 0, 1, 1, 2, 2
+      0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 0, 0, 1, 1, 2, 2, 1, 0, 0, 1, 1, 2, 2, 2, 1, 1
   };
   localparam bit AHEAD[SHAPES] = '{
-      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1
+      0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 0, 0, 0
   };
   localparam int unsigned DEPTH[SHAPES] = '{
       4096,
@@ -39,7 +41,10 @@ module szp_ram_tb;
       4096,
       64,
       1000,
-      65536
+      65536,
+      128,
+      4096,
+      127
   };
 `ifdef SZP_SYNTH_MACROS
   localparam int unsigned WIDTH[SHAPES] = '{
@@ -66,7 +71,10 @@ module szp_ram_tb;
       129,
       32,
       50,
-      64
+      64,
+      32,
+      1,
+      32
   };
 `else
   localparam int unsigned WIDTH[SHAPES] = '{
@@ -93,7 +101,10 @@ module szp_ram_tb;
       129,
       32,
       50,
-      449
+      449,
+      32,
+      1,
+      32
   };
 `endif
   localparam int unsigned MACRO_DEPTH[SHAPES] = '{
@@ -101,7 +112,7 @@ module szp_ram_tb;
       256,
       128,
       256,
-      0,
+      128,
       128,
       64,
       32,
@@ -120,14 +131,17 @@ module szp_ram_tb;
       128,
       0,
       128,
-      128
+      128,
+      128,
+      128,
+      0
   };
   localparam int unsigned MACRO_WIDTH[SHAPES] = '{
       39,
       32,
       64,
       256,
-      0,
+      64,
       64,
       64,
       46,
@@ -146,7 +160,10 @@ module szp_ram_tb;
       64,
       0,
       64,
-      64
+      64,
+      64,
+      64,
+      0
   };
 
   logic clk = 1'b0;
