@@ -1222,8 +1222,8 @@ levels, the bank and then the column within it.
 
 The summary has one sweep read port. The sweep chooses a row one cycle before
 it reads it and registers the choice in one copy per bank, and each copy drives
-the read address and read enable of its own bank's tiles only (12 tiles in the
-large build and 14 in the small build). A sweep starts only when no read is in
+the read address and read enable of its own bank's tiles only (14 tiles in
+either build). A sweep starts only when no read is in
 flight, so in the start cycle every copy holds row 0, the start raises the read
 enable of block 0 and the sweep asks for row 1. A session asks for a row in
 three cases, where the row on its way is the row of the read in flight, else the
@@ -1358,8 +1358,9 @@ Every RAM sits behind one of three wrappers: ``szp_ram_1rw``,
 no write mask, and a read of the row being written returns the old data. A
 wrapper built with ``READ_AHEAD`` takes its reads a cycle ahead, as described
 under Macro view, and then has a read latency of two cycles. The
-behavioural models are used in simulation. For synthesis, arrays over 4,096
-bits are tiled from the ASAP7 fakeram and fakeregfile macros.
+behavioural models are used in simulation. For synthesis, a table of 128 rows
+or more, and any array over 4,096 bits, is tiled from the ASAP7 fakeram and
+fakeregfile macros (see Selection rule).
 
 Macro view
 ~~~~~~~~~~
@@ -1432,16 +1433,76 @@ address, data and read select copies stay plain flops.
 A write presented while reset is asserted is dropped in every view, which no
 unit notices because the tables are initialized after reset.
 
+Selection rule
+~~~~~~~~~~~~~~
+
+In the macro view a wrapper tiles its table from macros when the table has 128
+rows or more, or when it holds more than 4,096 bits. Every other table stays a
+flop array. A table that needs a write mask, or a port that the macros lack,
+must stay in flops and is then limited to 4,096 bits, because the flow refuses
+a larger flop array. No table needs either at present. The wrappers have no
+write mask, a ``szp_ram_2r1w`` is built from two one-read one-write arrays, and
+a ``szp_ram_1rw`` uses the single port of the fakeram macros.
+
+The limit is 128 rows because a flop array of that depth costs a flop for every
+bit and a 128-to-1 multiplexer for every bit of every read port, while one
+``fakeregfile_128x64`` holds both. The ownership summary of the large kill unit
+shows the difference. Its execution and answer halves are 32 tables of 128
+rows by 32 bits (two halves in each of 16 banks), each with two read ports. In
+flops they took 131,072 flops and two 128-to-1 multiplexers for every bit, which
+made up most of the 1,154,219 cells of ``make synth-unit-large UNIT=szp_kill``.
+On tiles they take one ``fakeregfile_128x64`` for each bank, half and read port
+(64 tiles). The rule costs area where a table is narrow, because most columns
+of its tiles stay empty. Each of the two one-bit account tables of the kill
+verdict takes 32 tiles in the large build and 2 in the small build.
+
+A table moved to tiles has the tile's timing in place of a flop array's. Its
+read data leaves the tile 218 ps after the clock and then passes the AND-OR of
+the bank select, and the tile needs its read address and enable 50 ps before
+the clock. The rule moved tables of the kill unit only: the summary halves and
+the account tables in the large build, and the account tables in the small
+build. The summary halves of the small build have 16 rows and stay flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Macros
+     - Worst slack after buffering
+     - Failing endpoints
+   * - ``make synth-unit-large UNIT=szp_kill``, flop halves
+     - 1,154,219
+     - 384
+     - +341.6 ps
+     - 0
+   * - ``make synth-unit-large UNIT=szp_kill``, tiled halves
+     - 233,106
+     - 512
+     - +209.8 ps
+     - 0
+   * - ``make synth-unit-small UNIT=szp_kill``
+     - 232,124
+     - 452
+     - +545.5 ps
+     - 0
+
+The flop run was made on an earlier tree of the sweep. The Yosys pass of the
+tiled large run took 976 s, where the flop run took hours. Its worst paths run
+inside the sweep, from the shared register row (``u_sweep.held``) to a match
+buffer, and no path through a tile is among the 400 worst.
+
 Tables
 ~~~~~~
 
 The list below gives every RAM of both builds with its rows and bits, its
 wrapper's ports, the macro that the macro view picks for it and the number of
-macro tiles. A ``szp_ram_2r1w`` counts both of its arrays. Arrays of 4,096 bits
-or fewer stay flops. Rows that differ only in a generate index are folded into
-one, with their count before the shape. You can print the list again with
-``make ram-tables``, which elaborates both builds with slang and applies the
-macro view's selection rule (the fewest banks, then the least footprint).
+macro tiles. A ``szp_ram_2r1w`` counts both of its arrays. Tables of fewer than
+128 rows and at most 4,096 bits stay flops. Rows that differ only in a generate
+index are folded into one, with their count before the shape. You can print the
+list again with ``make ram-tables``, which elaborates both builds with slang and
+applies the selection rule and the macro view's choice of tile (the fewest
+banks, then the least footprint).
 
 .. list-table::
    :header-rows: 1
@@ -1601,32 +1662,40 @@ macro view's selection rule (the fewest banks, then the least footprint).
    * - ``u_kill.u_verdict.u_accounts``
      - 1R1W
      - 4,096 x 1
-     - flops
-     - 0
+     - ``fakeregfile_128x64``
+     - 32
      - 256 x 1
-     - flops
-     - 0
+     - ``fakeregfile_128x64``
+     - 2
    * - ``u_kill.u_verdict.u_report_accounts``
      - 1R1W
      - 4,096 x 1
-     - flops
-     - 0
+     - ``fakeregfile_128x64``
+     - 32
      - 256 x 1
-     - flops
-     - 0
+     - ``fakeregfile_128x64``
+     - 2
    * - ``u_kill.u_summary.g_bank[*].u_order``
      - 2R1W
-     - 16 x 128 x 736
+     - 16 x 128 x 768
      - ``fakeregfile_128x64``
      - 384
-     - 16 x 16 x 608
+     - 16 x 16 x 640
      - ``fakeregfile_32x46``
      - 448
    * - ``u_kill.u_summary.g_bank[*].u_exec``
      - 2R1W
      - 16 x 128 x 32
+     - ``fakeregfile_128x64``
+     - 32
+     - 16 x 16 x 32
      - flops
      - 0
+   * - ``u_kill.u_summary.g_bank[*].u_answer``
+     - 2R1W
+     - 16 x 128 x 32
+     - ``fakeregfile_128x64``
+     - 32
      - 16 x 16 x 32
      - flops
      - 0
@@ -1698,10 +1767,10 @@ macro view's selection rule (the fewest banks, then the least footprint).
      -  
      -  
      -  
-     - 31,807
+     - 31,935
      -  
      -  
-     - 4,333
+     - 4,337
 
 The read multiplexer of a tiled array is an AND-OR over its banks. A
 65,536-row array on 128-row tiles is 512 banks deep, which gives a tree of nine
@@ -1803,8 +1872,8 @@ a few buffer delays to spare.
      - 90 ps
    * - ``szp_kill``
      - Ownership summary, order lane, order half of 16 banks
-     - 160
-     - 320 ps
+     - 192
+     - 350 ps
      - 224 of ``fakeregfile_32x46``
      - 250 ps
    * - ``szp_rate``
@@ -1891,14 +1960,14 @@ depends on the logic that forms the address.
      - 150.3 ps
      - 290 ps
      - missed by 140 ps
-   * - ``szp_kill``, large, first commit of the sweep's row chosen ahead
-     - 1,696.8 ps
-     - 1,112.3 ps
-     - 320 ps
+   * - ``szp_kill``, large
+     - 1,569.1 ps
+     - 1,213.9 ps
+     - 350 ps
      - met
    * - ``szp_kill``, small
      - 1,698.1 ps
-     - 1,410.4 ps
+     - 1,313.2 ps
      - 250 ps
      - met
    * - ``szp_static``, large, earlier tree
