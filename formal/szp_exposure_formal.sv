@@ -377,6 +377,11 @@ module szp_exposure_formal
           end
         end
       end
+      assert (dut.u_ledger.u_account_order.g_array.read_enable_a
+              == (dut.stage_q[4].ord_active || dut.stage_q[4].rb_active));
+      if (stage_known[4]) begin
+        assert (dut.u_ledger.u_account_order.g_array.read_addr_a == stage_account[4]);
+      end
       assert (dut.row_read_q[0] == (dut.stage_q[5].ord_active || dut.stage_q[5].rb_active));
       assert (dut.row_valid_q[0] == (dut.stage_q[6].ord_active || dut.stage_q[6].rb_active));
 

@@ -27,7 +27,7 @@ module szp_exposure
   localparam int unsigned POSITION_INDEX_W = (NUM_HANDLES > 1) ? $clog2(NUM_HANDLES) : 1;
   localparam int unsigned PRODUCT_STAGE = 4;
   localparam int unsigned READ_STAGE = 5;
-  localparam int unsigned ROW_READ_STAGE = 4;
+  localparam int unsigned ROW_AHEAD_STAGE = 3;
   localparam int unsigned MERGE_STAGE = 6;
   localparam int unsigned DELTA_STAGE = 8;
   localparam int unsigned LIMITS_STAGE = 3;
@@ -76,7 +76,7 @@ module szp_exposure
   capture_t [WINDOW-1:0] capture_order;
   capture_t [WINDOW-1:0] capture_exec;
   ledger_event_t ledger_event;
-  locate_t [1:0] locate_read;
+  locate_t [1:0] locate_ahead;
   view_t [1:0] view_merged;
   view_t [1:0] view_check;
   view_t [1:0] view_ledger;
@@ -267,7 +267,7 @@ module szp_exposure
       .account_exec_row(account_exec_row[ORDER_LANE]),
       .position_order_row(position_order_row[ORDER_LANE]),
       .position_exec_row(position_exec_row[ORDER_LANE]),
-      .locate_read(locate_read[ORDER_LANE]),
+      .locate_ahead(locate_ahead[ORDER_LANE]),
       .view_merged(view_merged[ORDER_LANE]),
       .view_check(view_check[ORDER_LANE]),
       .view_ledger(view_ledger[ORDER_LANE])
@@ -284,38 +284,44 @@ module szp_exposure
       .account_exec_row(account_exec_row[EXEC_LANE]),
       .position_order_row(position_order_row[EXEC_LANE]),
       .position_exec_row(position_exec_row[EXEC_LANE]),
-      .locate_read(locate_read[EXEC_LANE]),
+      .locate_ahead(locate_ahead[EXEC_LANE]),
       .view_merged(view_merged[EXEC_LANE]),
       .view_check(view_check[EXEC_LANE]),
       .view_ledger(view_ledger[EXEC_LANE])
   );
 
-  // Row reads at stage 4
+  // Row reads, presented at stage 3 and made at stage 4
   logic [1:0] account_read;
   logic [1:0][ACCOUNT_INDEX_W-1:0] account_index;
   logic [1:0] position_read;
   logic [1:0][POSITION_INDEX_W-1:0] position_index;
+  logic [1:0] row_ahead_q;
 
+  // Present the reads a cycle ahead so that the ledger tiles take them from register
+  // copies. A read address formed at stage 4 cannot be buffered out to every tile in time.
   always_comb begin
-    account_read[ORDER_LANE] = stage_q[ROW_READ_STAGE].ord_active
-        || stage_q[ROW_READ_STAGE].rb_active;
-    account_index[ORDER_LANE] = stage_q[ROW_READ_STAGE].ord_account_ok
-        ? stage_q[ROW_READ_STAGE].ord_account[ACCOUNT_INDEX_W-1:0] : '0;
-    account_read[EXEC_LANE] = stage_q[ROW_READ_STAGE].exe_active;
-    account_index[EXEC_LANE] = stage_q[ROW_READ_STAGE].exe_account_ok
-        ? stage_q[ROW_READ_STAGE].exe_account[ACCOUNT_INDEX_W-1:0] : '0;
+    account_read[ORDER_LANE] = stage_q[ROW_AHEAD_STAGE].ord_active
+        || stage_q[ROW_AHEAD_STAGE].rb_active;
+    account_index[ORDER_LANE] = stage_q[ROW_AHEAD_STAGE].ord_account_ok
+        ? stage_q[ROW_AHEAD_STAGE].ord_account[ACCOUNT_INDEX_W-1:0] : '0;
+    account_read[EXEC_LANE] = stage_q[ROW_AHEAD_STAGE].exe_active;
+    account_index[EXEC_LANE] = stage_q[ROW_AHEAD_STAGE].exe_account_ok
+        ? stage_q[ROW_AHEAD_STAGE].exe_account[ACCOUNT_INDEX_W-1:0] : '0;
     for (int lane = 0; lane < 2; lane++) begin
       position_read[lane]  = account_read[lane];
-      position_index[lane] = locate_read[lane].index[POSITION_INDEX_W-1:0];
+      position_index[lane] = locate_ahead[lane].index[POSITION_INDEX_W-1:0];
     end
   end
 
+  // Follow the reads until their rows merge
   always_ff @(posedge clk) begin
     if (rst) begin
+      row_ahead_q <= '0;
       row_read_q  <= '0;
       row_valid_q <= '0;
     end else begin
-      row_read_q  <= account_read;
+      row_ahead_q <= account_read;
+      row_read_q  <= row_ahead_q;
       row_valid_q <= row_read_q;
     end
   end

@@ -13,7 +13,8 @@ module szp_exposure_ledger
     input  logic rst,
     output logic init_busy,
 
-    // Reads at stage 4, port a for the order lane and port b for the execution lane
+    // Reads presented at stage 3 and made at stage 4, port a for the order lane and port b
+    // for the execution lane
     input logic [1:0] account_read,
     input logic [1:0][ACCOUNT_INDEX_W-1:0] account_index,
     input logic [1:0] position_read,
@@ -148,7 +149,8 @@ module szp_exposure_ledger
   // Account ledger halves
   szp_ram_2r1w #(
       .DEPTH(NUM_ACCOUNTS),
-      .WIDTH($bits(account_order_t))
+      .WIDTH($bits(account_order_t)),
+      .READ_AHEAD(1'b1)
   ) u_account_order (
       .clk(clk),
       .rst(rst),
@@ -165,7 +167,8 @@ module szp_exposure_ledger
 
   szp_ram_2r1w #(
       .DEPTH(NUM_ACCOUNTS),
-      .WIDTH($bits(account_exec_t))
+      .WIDTH($bits(account_exec_t)),
+      .READ_AHEAD(1'b1)
   ) u_account_exec (
       .clk(clk),
       .rst(rst),
@@ -183,7 +186,8 @@ module szp_exposure_ledger
   // Positions ledger halves and their tag copies
   szp_ram_2r1w #(
       .DEPTH(NUM_HANDLES),
-      .WIDTH($bits(position_order_row_t))
+      .WIDTH($bits(position_order_row_t)),
+      .READ_AHEAD(1'b1)
   ) u_position_order (
       .clk(clk),
       .rst(rst),
@@ -200,7 +204,8 @@ module szp_exposure_ledger
 
   szp_ram_2r1w #(
       .DEPTH(NUM_HANDLES),
-      .WIDTH($bits(position_exec_row_t))
+      .WIDTH($bits(position_exec_row_t)),
+      .READ_AHEAD(1'b1)
   ) u_position_exec (
       .clk(clk),
       .rst(rst),

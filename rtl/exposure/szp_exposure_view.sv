@@ -17,14 +17,14 @@ module szp_exposure_view
     input logic lookup_hit,
     input logic [AI_INDEX_W-1:0] lookup_index,
 
-    // Row data at stage 6, read at stage 4
+    // Row data at stage 6, read at stage 4 from an address presented at stage 3
     input logic row_valid,
     input account_order_t account_order_row,
     input account_exec_t account_exec_row,
     input position_order_row_t position_order_row,
     input position_exec_row_t position_exec_row,
 
-    output locate_t locate_read,
+    output locate_t locate_ahead,
     output view_t   view_merged,
     output view_t   view_check,
     output view_t   view_ledger
@@ -34,6 +34,7 @@ module szp_exposure_view
   localparam int unsigned CHECK_STAGE = 8;
 
   locate_t locate_q[1:MERGE_STAGE];
+  locate_t locate_next;
   view_t view_q[READ_STAGE:WINDOW];
 
   // Follow allocations and frees of the pair until its row is read
@@ -84,20 +85,25 @@ module szp_exposure_view
     end
   endfunction
 
-  // Locate the pair over stages 0 to 3, merging the lookup result at stage 3
-  always_ff @(posedge clk) begin
-    locate_t start;
+  // Merge the lookup result at stage 3, the index that the ledger reads ahead
+  always_comb begin
     locate_t merged;
-    start = '0;
-    locate_q[1] <= locate_step(start, capture[0]);
-    locate_q[2] <= locate_step(locate_q[1], capture[1]);
-    locate_q[3] <= locate_step(locate_q[2], capture[2]);
-    merged = locate_q[3];
+    merged = locate_q[READ_STAGE-1];
     if (!merged.seen) begin
       merged.exists = lookup_hit;
       merged.index  = lookup_index;
     end
-    locate_q[4] <= locate_step(merged, capture[3]);
+    locate_next = locate_step(merged, capture[READ_STAGE-1]);
+  end
+
+  // Locate the pair over stages 0 to 3
+  always_ff @(posedge clk) begin
+    locate_t start;
+    start = '0;
+    locate_q[1] <= locate_step(start, capture[0]);
+    locate_q[2] <= locate_step(locate_q[1], capture[1]);
+    locate_q[3] <= locate_step(locate_q[2], capture[2]);
+    locate_q[READ_STAGE] <= locate_next;
 
     // Hold the index read at stage 4 until the row merges
     for (int stage = READ_STAGE + 1; stage <= MERGE_STAGE; stage++) begin
@@ -146,8 +152,8 @@ module szp_exposure_view
     end
   end
 
-  assign locate_read = locate_q[READ_STAGE];
-  assign view_check  = view_q[CHECK_STAGE];
-  assign view_ledger = view_q[WINDOW];
+  assign locate_ahead = locate_next;
+  assign view_check   = view_q[CHECK_STAGE];
+  assign view_ledger  = view_q[WINDOW];
 
 endmodule

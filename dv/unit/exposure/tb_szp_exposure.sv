@@ -688,7 +688,7 @@ module tb_szp_exposure #(
         if (pipe[k].id == trace_id) begin
           $display("TRACE cycle %0d stage %0d: free_q %b free_l %b sel %b touch %b wv %b locate %p",
                    cycle, k, dut.u_exec_math.free_q, dut.u_exec_math.free_l, dut.select,
-                   dut.exec_touch, lookup.exe_ai_write_valid, dut.locate_read[1]);
+                   dut.exec_touch, lookup.exe_ai_write_valid, dut.locate_ahead[1]);
           $display("  check: exists %b ov %b po %h pe %h", dut.view_check[1].exists,
                    dut.view_check[1].order_valid, dut.view_check[1].position_order,
                    dut.view_check[1].position_exec);
