@@ -358,6 +358,18 @@ read multiplexer, whose wires grow once the macros are placed, has a cycle to
 itself. A write made at L while the record is at S+3 or later misses the
 read, so the lane holds it as a value until the merge.
 
+Every ledger row read is presented to its wrapper a cycle early, at S+3, and
+the four ``szp_ram_2r1w`` of the account and positions ledgers are built with
+``READ_AHEAD``. The tiles then take the read enable and the row from register
+copies at S+4 (see Read address timing). The account index and the read
+enables come straight from the stage-3 registers of the slot. The position
+index is the one that stage 4 would otherwise register. It is the lookup
+result of S+3 unless an earlier write at L has already located the pair, and
+the write made at L in that cycle is applied on top. The read therefore reaches the tiles
+in the same cycle and with the same row as a read formed at S+4, and the data
+and the forwarding are unchanged. The tag tables are read at L with the row
+that L writes, and they keep their direct read.
+
 The reservation change of the order lane (``order_ctx``) and the release of
 the execution lane (``exec_delta``) arrive at S+8 straight from the stage-8
 registers of ``szp_order_table`` and ``szp_exec``, already settled for every
@@ -388,6 +400,8 @@ selected at S+8.
 
    * - Stage
      - Longest chain
+   * - S+3
+     - Lookup index merge and the write at L into the read copies of the positions ledger
    * - S+5
      - RAM read multiplexer into the row register
    * - S+6
@@ -411,7 +425,9 @@ notional, and every other endpoint, the verdict and ``ai_free_index``
 included, has at least 290 ps. With the row register the unit has +105.7 ps
 after buffering and no failing endpoint, and its worst paths run from
 ``order_ctx.sell`` and ``exe_ai_write_valid`` into the order lane's sums at
-S+8. No placement has been run.
+S+8. With the ledger reads presented at S+3 the unit has +114.5 ps after
+buffering, again with no failing endpoint and the same worst paths. No
+placement has been run.
 
 Lookup tables
 -------------
@@ -1720,13 +1736,13 @@ view): the static checks present its read at S+2 with the instrument index
 that the lookup holds at S+2 (``ord_instr_index_ahead``), and every tile of
 both versions reads from a copy at S+3. The kill unit's sweep chooses its row a
 cycle ahead, and each bank's tiles take the row from a register copy of their
-own (see Kill and mass cancel). The other readers form their address in the
+own (see Kill and mass cancel). The exposure ledger presents its row reads at
+S+3 (see Exposure), and every tile of its account and positions tables reads
+from a copy at S+4. The other readers form their address in the
 cycle of the read and have no register from which copies could be taken. The order table picks its order lane's index at stage 3 from the COID
 handle that the lookup returns, the lookup hashes each lane's key into its
 rows at S, the account limits are read at S with the account of the slot, and
-the exposure ledger reads its tag tables at L with the row that L writes. The
-ledger's row reads come from registers of ``szp_exposure`` and could read
-ahead once that unit presents them at stage 3, which it does not yet. The read
+the exposure ledger reads its tag tables at L with the row that L writes. The read
 address and read enable pins of every tile must then have a slack, after
 OpenROAD's ``repair_design`` and before placement, of at least the wire delay
 of a buffer tree that spans the tiles behind that address. For each unit,
@@ -1827,6 +1843,12 @@ all of them. Otherwise each RAM must be looked at on its own. The runs below
 are unit runs of ``make synth`` or ``make synth-unit-<build>`` at the slow
 corner. A run on an earlier tree is marked so, because the slack of these pins
 depends on the logic that forms the address.
+The two rows of the small exposure unit come from one run of ``make
+synth-unit-small UNIT=szp_exposure``, whose unit figures are those of the tag
+tables. The figures of the other tables were read per RAM in OpenROAD from the
+same netlist after the same ``repair_design``. With the read ahead, the
+register copies of the positions tables take the index with 1,077.8 ps of
+slack at their inputs, and those of the account tables with 2,323.1 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1847,13 +1869,23 @@ depends on the logic that forms the address.
      - 670 ps
      - met
    * - ``szp_exposure``, large
+     - not timed
+     - not timed
+     - 1,610 ps
+     - open
+   * - ``szp_exposure``, large, before the ledger read ahead
      - 1,696.0 ps
      - 1,210.2 ps
      - 1,610 ps
      - missed by 400 ps on the read enable
-   * - ``szp_exposure``, small
-     - 1,734.0 ps
-     - 1,079.8 ps
+   * - ``szp_exposure``, small, account and positions tables
+     - 2,293.2 ps
+     - 2,228.8 ps
+     - 570 ps
+     - met
+   * - ``szp_exposure``, small, tag tables
+     - 1,733.4 ps
+     - 1,117.1 ps
      - 570 ps
      - met
    * - ``szp_config``, large, instrument table

@@ -245,3 +245,8 @@ case yet.
      - major
      - The execution lane takes the accept at L from the decision and settles each report as it registers it, so ``exec_fwd`` and ``exec_delta`` leave registers. The order lane takes the same-slot report's write bit and term from the lane's stage-9 registers instead of the execution write, and the order write on the link leaves the accept for the lane to apply. The order table multiplies the same slot's fill beside the fill taken a stage earlier, forms the new notional less the filled notional at stage 6, subtracts and compares side by side at stage 7, and signs both price variants at stage 9.
      - ``make synth-units-small`` (no failing port bit between the three units, worst 448.0 ps, and each of them meets the clock after buffering), the order unit tests, ``replace_fill_same_slot``, ``replace_fill_race``, ``same_slot_fill_limits``, ``fill_after_cancel`` and their large forms, ``model_replace_fill_undecided``, ``gate_cancel_replace_race``, the same-slot check of ``szp_order_table_chk``, the formal tasks ``exposure_order``, ``exposure_release_15``, ``exposure_net_15`` and the M027 miter
+   * - C-21
+     - The exposure ledger of the large build still formed its row read at S+4 and drove the 4,096 tiles behind one position address straight from it, with 1,210.2 ps on ``ren_in`` against the 1,610 ps those tiles need (see C-19).
+     - major
+     - The ledger's account and positions tables are built with ``READ_AHEAD``. ``szp_exposure`` presents each read at S+3 from the stage-3 registers, with the position index that stage 4 would hold, so every tile reads from a register copy at S+4 and each row arrives in the same cycle as before. The tag tables keep their read at L.
+     - The exposure unit tests, ``exposure_rejects``, ``lowered_limits``, ``same_slot_fill_limits``, ``random_mix``, ``accept_basic``, ``random_mix_four_sessions``, the formal tasks ``exposure_order``, ``exposure_release_15`` and ``exposure_net_15``, ``make synth-unit-small UNIT=szp_exposure`` (+114.5 ps with no failing endpoint, ledger tiles at 2,293.2 ps on the read address and 2,228.8 ps on the read enable against 570 ps). ``make synth-unit-large UNIT=szp_exposure`` has not finished.

@@ -245,6 +245,8 @@ notional passes to the serial ledger:
 * the account RAM, with the write-back register ahead of it, equals the
   serial ledger, and the initialization sweep has cleared the rows below its
   pointer,
+* the order lane's read of the account RAM, presented a cycle ahead, holds
+  the enable and the account of stage 4 in the RAM's read registers,
 * the lane's view equals the serial ledger at every stage from 4 to L, taken
   from the captured write where one is known and otherwise from the RAM read
   data at stage 5 and the registered row at stage 6, and a row still in the
