@@ -58,6 +58,7 @@ class szp_gate_model;
   szp_limit_table global_limits;
   szp_instrument_map instruments;
   szp_reference_table references;
+  szp_model_registers registers;
   longint commit_cycles[$];
   u64_t epoch_base;
 
@@ -107,6 +108,7 @@ class szp_gate_model;
   int reason_count[int];
   int accepted_count;
   int epoch_limit_checks;
+  int epoch_index_choices;
   int rejected_count;
   int exec_count;
   int errors;
@@ -130,6 +132,7 @@ class szp_gate_model;
     global_limits = new();
     instruments = new();
     references = new();
+    registers = new(num_sessions, num_accounts, num_instruments);
     kill = new(this, num_sessions, num_accounts);
     rate = new();
     reset();
@@ -736,7 +739,6 @@ class szp_gate_model;
                                    wide_t quantity_before);
     order_rec_t rec = txn.order();
     szp_account_entry limits = new();
-    szp_instrument_entry instrument = new();
     logic [LIMIT_ENTRY_W-1:0] raw;
     szp_model_account row = account_row(order.account);
     u64_t key = entry_key(order.account, order.instrument);
@@ -745,8 +747,10 @@ class szp_gate_model;
     wide_t sell_qty = 0;
     wide_t open_total;
     int options[$];
+    int indexes[$];
     bit reducing;
     string broken = "";
+    string every_index = "";
     if (reserved_notional(order) <= notional_before && reserved_quantity(order) <= quantity_before)
       return;
     epoch_limit_checks++;
@@ -770,24 +774,45 @@ class szp_gate_model;
     end
     if (!reducing && open_total > wide_t'(limits.gross)) broken = {broken, " gross"};
 
-    // Instrument limits, where the order can have seen only one index
+    // Instrument limits under every index the order may have seen, broken only under all of them
     instruments.candidates(order.instrument, txn.slot, options);
-    if (options.size() == 1 && options[0] >= 0) begin
-      void'(instrument_limits.lookup(options[0], txn.epoch, raw));
-      instrument.unpack(raw);
-      if (instrument.restricted || instrument.halted) broken = {broken, " restricted or halted"};
-      if (longint'(rec.quantity) > longint'(instrument.max_quantity)) broken = {broken, " max_quantity"};
-      if (magnitude_of(rec.price) * wide_t'(rec.quantity) > wide_t'(instrument.max_notional))
-        broken = {broken, " max_notional"};
-      if (!reducing && !order.sell && position + buy_qty > wide_t'(instrument.max_long))
-        broken = {broken, " max_long"};
-      if (!reducing && order.sell && sell_qty - position > wide_t'(instrument.max_short))
-        broken = {broken, " max_short"};
+    indexes = options.find(x) with (x >= 0);
+    if (options.size() > 1) epoch_index_choices++;
+    foreach (indexes[k]) begin
+      string missed = instrument_breaches(indexes[k], txn.epoch, rec, order, reducing, position,
+                                          buy_qty, sell_qty);
+      if (missed == "") begin
+        every_index = "";
+        break;
+      end
+      every_index = indexes.size() == 1 ? missed :
+          {every_index, $sformatf(" (index %0d)%s", indexes[k], missed)};
     end
+    broken = {broken, every_index};
     if (broken != "") begin
       error($sformatf("accepted %s breaks the limits of epoch %0d:%s", txn.describe(), txn.epoch,
                       broken));
     end
+  endfunction
+
+  // Instrument limits of one index that an accepted order breaks
+  function string instrument_breaches(int index, u64_t epoch, order_rec_t rec,
+                                      szp_model_order order, bit reducing, wide_t position,
+                                      wide_t buy_qty, wide_t sell_qty);
+    szp_instrument_entry instrument = new();
+    logic [LIMIT_ENTRY_W-1:0] raw;
+    string broken = "";
+    void'(instrument_limits.lookup(index, epoch, raw));
+    instrument.unpack(raw);
+    if (instrument.restricted || instrument.halted) broken = {broken, " restricted or halted"};
+    if (longint'(rec.quantity) > longint'(instrument.max_quantity)) broken = {broken, " max_quantity"};
+    if (magnitude_of(rec.price) * wide_t'(rec.quantity) > wide_t'(instrument.max_notional))
+      broken = {broken, " max_notional"};
+    if (!reducing && !order.sell && position + buy_qty > wide_t'(instrument.max_long))
+      broken = {broken, " max_long"};
+    if (!reducing && order.sell && sell_qty - position > wide_t'(instrument.max_short))
+      broken = {broken, " max_short"};
+    return broken;
   endfunction
 
   // Move the ledgers by the change of R and Q, and close a finished order

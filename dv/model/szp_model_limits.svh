@@ -123,6 +123,7 @@ endclass
 
 class szp_reference_update;
   longint done_cycle;
+  longint latest_write;
   longint visible_cycle;
   bit clear;
   logic [PRICE_W-1:0] price;
@@ -136,25 +137,43 @@ class szp_reference_state;
 endclass
 
 class szp_reference_table;
+  // Latest table write after T_ref, the delay that each update waiting ahead adds, and the cycles
+  // around T_ref from which an order sees the new price for certain
+  localparam longint WRITE_WITHIN = 10;
+  localparam longint DELAY_PER_WAITING = 9;
+  localparam longint SEEN_FROM = 7;
+  localparam longint SEEN_BEFORE = 5;
+
+  // Updates that can hold s_ref
+  localparam int HOLD_WAITING = 2;
+
   szp_reference_update updates[int][$];
-  longint recent[$];
+  szp_reference_update recent[$];
 
   function void clear();
     updates.delete();
     recent.delete();
   endfunction
 
-  // Every update still waiting for its table write delays this one by up to 9 cycles
+  // Updates that may still wait for their table write in a cycle. Each waits from T_ref+1 up to
+  // and including its write, taken at its latest.
+  function int waiting_at(longint cycle);
+    int count = 0;
+    foreach (recent[k]) if (recent[k].done_cycle < cycle && cycle <= recent[k].latest_write) count++;
+    return count;
+  endfunction
+
+  // Every update already waiting delays this one by up to 9 cycles
   function void record(int index, bit clear, logic [PRICE_W-1:0] price, longint done_cycle);
     szp_reference_update item = new();
-    int waiting = 0;
-    foreach (recent[k]) if (recent[k] + 10 + 9 * waiting > done_cycle) waiting++;
-    recent.push_back(done_cycle);
-    if (recent.size() > 8) void'(recent.pop_front());
+    int waiting = waiting_at(done_cycle);
+    recent = recent.find(x) with (x.latest_write >= done_cycle);
     item.clear = clear;
     item.price = price;
     item.done_cycle = done_cycle;
-    item.visible_cycle = done_cycle + 7 + 9 * waiting;
+    item.latest_write = done_cycle + WRITE_WITHIN + DELAY_PER_WAITING * waiting;
+    item.visible_cycle = done_cycle + SEEN_FROM + DELAY_PER_WAITING * waiting;
+    recent.push_back(item);
     updates[index].push_back(item);
   endfunction
 
@@ -167,7 +186,7 @@ class szp_reference_table;
       foreach (updates[index][position]) begin
         szp_reference_update item = updates[index][position];
         szp_reference_state  next;
-        if (order_done <= item.done_cycle - 5) break;
+        if (order_done <= item.done_cycle - SEEN_BEFORE) break;
         if (order_done < item.visible_cycle) options.push_back(state);
         next = new();
         next.valid = !item.clear;

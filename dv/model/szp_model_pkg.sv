@@ -23,6 +23,7 @@ package szp_model_pkg;
   `include "szp_model_txn.svh"
   `include "szp_model_hash.svh"
   `include "szp_model_limits.svh"
+  `include "szp_model_registers.svh"
   `include "szp_model_kill.svh"
   `include "szp_model_rate.svh"
   `include "szp_model_gate.svh"
