@@ -7,6 +7,7 @@ class szp_tb_axil_driver;
   logic [1:0] last_response;
   logic [1:0] expected_response;
   logic [3:0] strobe;
+  szp_model_registers registers;
 
   function new(virtual szp_tb_axil_if.master vif);
     this.vif = vif;
@@ -107,6 +108,12 @@ class szp_tb_axil_driver;
       szp_tb_log::error(
           $sformatf(
           "axil: read of %04h answered %0d, expected %0d", address, vif.rresp, expected_response));
+    end
+
+    // Check the read data that the register map fixes
+    if (vif.rresp === 2'b00 && registers != null) begin
+      string mismatch = registers.check_read(address, data);
+      if (mismatch != "") szp_tb_log::error({"axil: ", mismatch});
     end
     vif.rready <= 0;
     lock = 0;

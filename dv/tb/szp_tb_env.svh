@@ -95,7 +95,9 @@ class szp_tb_env;
                               virtual szp_tb_axil_if axil_if);
     reference_driver = new("s_ref", reference_in);
     reference_input = new("s_ref", reference_in, KIND_REF, 0);
+    reference_input.references = model.references;
     axil = new(axil_if);
+    axil.registers = model.registers;
   endfunction
 
   task start();
@@ -349,6 +351,7 @@ class szp_tb_env;
   task stage(logic [TABLE_SEL_W-1:0] table_select, int index, logic [LIMIT_ENTRY_W-1:0] value,
              output int error_code);
     logic [31:0] status;
+    int expected;
     wait_until(last_commit + COMMIT_LAG + STAGE_HOLD + 8);
     write(REG_STAGE_TABLE, 32'(table_select));
     write(REG_STAGE_INDEX, 32'(index));
@@ -358,6 +361,11 @@ class szp_tb_env;
     write(REG_STAGE_CMD, 32'd1);
     do read(REG_STAGE_STATUS, status); while (status[STAGE_BUSY]);
     error_code = int'(status[7:4]);
+    expected = model.registers.stage_error(1, 32'(table_select), 32'(index), value);
+    if (error_code != expected) begin
+      szp_tb_log::error($sformatf("staging table %0d index %0d ended with error %0d, the model gives %0d",
+                                  table_select, index, error_code, expected));
+    end
     if (error_code == 0) model.stage(table_select, index, value, cycle);
   endtask
 
@@ -898,14 +906,20 @@ class szp_tb_env;
       szp_tb_log::error($sformatf("%0d order records have no decision at the end of the test",
                                   board.pending_orders()));
     end
-    $display("invariants: %0d accepted orders checked against the limits of their epochs",
-             model.epoch_limit_checks);
+    $display("invariants: %0d accepted orders checked against the limits of their epochs, %0d of them while an instrument command left the index open",
+             model.epoch_limit_checks, model.epoch_index_choices);
     $display(
         "orders %0d (accepted %0d, rejected %0d), reports %0d, anomalies %0d, free outcomes %0d",
         board.orders_done, model.accepted_count, model.rejected_count, board.reports_done,
         model.anomaly_count, board.free_outcomes);
     $display("reject reasons:%s", reason_summary());
     $display("reference records %0d, dropped %0d", board.references_done, board.references_dropped);
+    $display("s_ref stalls: %0d cycles judged, %0d under a framing hold, %0d with two updates waiting, %0d against the hold rule",
+             reference_input.stalls_judged, reference_input.stalls_framing,
+             reference_input.stalls_waiting, reference_input.illegal_stalls);
+    $display("register reads checked: %0d of write-only registers, %0d of KILL_SESSION, %0d of STATUS",
+             model.registers.write_only_reads, model.registers.kill_session_reads,
+             model.registers.status_reads);
     errors = szp_tb_log::errors + model.errors;
     if (errors == 0 && board.orders_done > 0) $display("TEST PASSED %s", test_name);
     else if (errors == 0) szp_tb_log::error("no order was decided");

@@ -22,6 +22,12 @@ class szp_tb_input_monitor;
   int illegal_stalls;
   bit trace_beats;
 
+  // Reference updates that may hold s_ref, and its stall cycles by cause
+  szp_reference_table references;
+  int stalls_judged;
+  int stalls_framing;
+  int stalls_waiting;
+
   function new(string name, virtual szp_tb_stream_if.monitor vif, kind_e kind, int session);
     this.name = name;
     this.vif = vif;
@@ -99,12 +105,17 @@ class szp_tb_input_monitor;
   // A held tready is legal only in the cases the specification lists
   function void check_stall(longint cycle);
     bit legal;
-    legal = !ready_seen || kind == KIND_REF || cycle <= stall_allowed_until;
-    if (vif.tlast && cycle - last_done < SPACING) legal = 1;
-    if (cycle < short_first + SPACING) legal = 1;
+    bit framing = 0;
+    if (vif.tlast && cycle - last_done < SPACING) framing = 1;
+    if (cycle < short_first + SPACING) framing = 1;
     if (current != null && current.beats.size() == max_beats - 1 && cycle - last_done < SPACING) begin
-      legal = 1;
+      framing = 1;
     end
+    if (kind == KIND_REF) begin
+      check_reference_stall(cycle, framing);
+      return;
+    end
+    legal = !ready_seen || cycle <= stall_allowed_until || framing;
 
     // Keep a stall that only a later record can explain for a check once that record is known
     if (!legal && cycle <= deferred_until) begin
@@ -115,6 +126,33 @@ class szp_tb_input_monitor;
       illegal_stalls++;
       if (illegal_stalls <= 5)
         szp_tb_log::error($sformatf("%s: tready low at cycle %0d with no cause", name, cycle));
+    end
+  endfunction
+
+  // Judge s_ref by the s_ref hold rule of the Reference prices section once initialization is
+  // over. Every update is taken to wait until its latest write, so the check is exact only in the
+  // direction that a stall with fewer than two updates waiting is refused.
+  function void check_reference_stall(longint cycle, bit framing);
+    int waiting;
+    if (!ready_seen) return;
+    stalls_judged++;
+    if (framing) begin
+      stalls_framing++;
+      return;
+    end
+    waiting = references == null ? 0 : references.waiting_at(cycle);
+    if (waiting >= szp_reference_table::HOLD_WAITING) begin
+      stalls_waiting++;
+      return;
+    end
+    illegal_stalls++;
+    if (illegal_stalls <= 5) begin
+      szp_tb_log::error($sformatf(
+                        "%s: tready low at cycle %0d with %0d updates waiting, against the s_ref hold rule",
+                        name,
+                        cycle,
+                        waiting
+                        ));
     end
   endfunction
 endclass
