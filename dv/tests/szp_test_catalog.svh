@@ -247,6 +247,14 @@ class szp_test_catalog;
         szp_test_register_refusals test = new(env);
         return test;
       end
+      "register_corner_cases": begin
+        szp_test_register_corner_cases test = new(env);
+        return test;
+      end
+      "reference_stalls": begin
+        szp_test_reference_stalls test = new(env);
+        return test;
+      end
       "positions_churn": begin
         szp_test_positions_churn test = new(env);
         return test;
