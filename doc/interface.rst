@@ -1188,13 +1188,18 @@ Reference prices
 ----------------
 
 A reference price record completing at T_ref is stamped with ``ptp_time`` of
-cycle T_ref+1 and written into the reference table in a cycle W with
-T_ref+1 < W <= T_ref+10, in which no order reads the table. An order completing
-at T <= T_ref-5 sees the old price and an order completing at T >= T_ref+7 sees
-the new one. An order in between may see either. Each update already waiting
-delays the next by up to 9 cycles, and ``s_ref`` is held off while two updates
-wait. The age check compares ``ptp_time`` of the order's cycle S+4 with the
-stamp, modulo 2^64, so a backward step of ``ptp_time`` makes a price stale.
+cycle T_ref+1. A record that is not dropped (see ``REF_DROP_COUNT``) is an
+update, and it is written into the reference table in a cycle W in which no
+order reads the table. The update waits from cycle T_ref+1 up to and including
+cycle W. Each of the *k* other updates that wait in cycle T_ref delays it by up
+to 9 cycles, so T_ref+1 < W <= T_ref+10+9\ *k*. An order completing at
+T <= T_ref-5 sees the old price and an order completing at
+T >= T_ref+7+9\ *k* sees the new one. An order in between may see either.
+Under the s_ref hold rule, ``s_ref_tready`` is low after initialization in
+every cycle in which two updates wait, and in no other cycle except under the
+holds of `Record framing`_. A third update therefore never waits. The age check
+compares ``ptp_time`` of the order's cycle S+4 with the stamp, modulo 2^64, so
+a backward step of ``ptp_time`` makes a price stale.
 
 Kill switch and mass cancel
 ---------------------------
