@@ -239,6 +239,83 @@ refuse no cancels. The venue answers and refuses during kills in
 versions, ``kill_cancel_refused``, ``gate_cancel_replace_race``,
 ``gate_cancel_refused``, ``gate_cancel_exec_hold`` and ``random_kill_mix``.
 
+Registers and s_ref in the testbench
+------------------------------------
+
+The model holds the register outcomes that the Corner cases list of the
+specification fixes. The AXI4-Lite driver checks the data of every read that
+is answered OKAY against them in every top-level test: a write-only register
+reads 0, ``KILL_SESSION`` reads no bit at or above ``NUM_SESSIONS`` and
+``STATUS`` reads bit 0 as 0. Every staging command that the environment
+issues is compared with the error that the model gives, in which error 3 wins
+over error 1 and error 1 over error 2, and error 2 applies to instrument
+writes only.
+
+``register_corner_cases`` drives each case of the list and checks the
+response, the registers afterwards and the side effect that must not happen.
+It runs in both builds, so the ignored ``KILL_SESSION`` bits are 1 to 31 in
+the small build and 4 to 31 in the large build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - What the test checks
+   * - ``KILL_SESSION`` bits at and above ``NUM_SESSIONS``
+     - A write of those bits alone is answered OKAY, reads back 0, starts no
+       sweep and kills no session (an order on every session is accepted).
+       With bit 0 added the write kills session 0 alone. While its sweep
+       runs, the same value is accepted and a value that clears bit 0 is
+       refused. The release with the upper bits set is accepted.
+   * - Read of a write-only register
+     - Each of the five reads is answered OKAY with 0. The epoch, every
+       status register, ``READ_DATA`` and ``STAGE_DATA`` are unchanged, the
+       account in ``KILL_ACCOUNT`` is not killed, the entry in ``STAGE_DATA``
+       is not staged (an order above its maximum quantity is accepted after a
+       commit) and the ID in ``INSTR_ID`` is not inserted.
+   * - Global table at an index other than 0
+     - ``STAGE_TABLE`` reads back the whole word. A write at index 1 and a
+       read-back at index 5 end with error 1 and leave ``STAGE_DATA``
+       unchanged, and the global entry reads back unchanged after a commit.
+   * - Staging error order
+     - Error 3 with an index out of range and with bad tick constants,
+       error 1 with bad tick constants, error 1 for a read-back out of range,
+       error 0 for a read-back with bad tick constants in ``STAGE_DATA``. The
+       error field survives writes of the other staging registers and a
+       refused ``STAGE_CMD``, and the next accepted ``STAGE_CMD`` clears it.
+       No refused entry is written.
+   * - Readback result held
+     - The hit bit and ``READ_DATA`` of a hit, and the hit bit of a miss,
+       survive writes of ``READ_TABLE``, ``READ_INDEX`` and ``READ_KEY``. While
+       a readback runs, the hit bit of the previous one is read and a second
+       ``READ_CMD`` is refused. ``READ_DATA`` is compared with the model.
+   * - ``STATUS`` during initialization
+     - A read offered from cycle 0 is taken in cycle ``INIT_CYCLES`` and
+       answered OKAY with bit 0 clear.
+
+Every stall of ``s_ref`` (a cycle with ``tvalid`` high and ``tready`` low
+after the port was first ready) is judged by the s_ref hold rule of the
+Reference prices section. A stall is legal under the holds of the Record
+framing section, or in a cycle in which two updates may wait. A record that
+is dropped is no update. Because the write cycle W is not seen at the ports,
+each update is taken to wait up to its latest write, T_ref+10+9\ *k*, where
+*k* counts the updates that may wait in its cycle T_ref. The check therefore
+refuses every stall with fewer than two updates waiting, but it cannot show
+that the design holds ``s_ref`` whenever two wait. Every test prints the
+stall cycles that it judged, by cause.
+
+``reference_stalls`` sends bursts of 2 to 8 updates back to back while every
+active session sends back-to-back orders on instruments that need a
+reference price, one session in the small build and four in
+``reference_stalls_large``. In the runs of this tree it judged 3,616 stall
+cycles in the small build and 1,451 in the large build. Every one of them was
+a framing hold, so no test has yet shown two updates waiting at a stall.
+
+The epoch limit check tests the instrument limits under every index that the
+order may have seen while an instrument command was in flight. It fails only
+when the accepted order breaks them under each of those indices.
+
 Hash-table tests
 ----------------
 
@@ -323,10 +400,11 @@ top-level tests that exercise and check it, named as in ``dv/tests.list``.
 ``table_capacity``, ``throughput_20k``, ``random_mix_four_sessions``,
 ``rate_four_sessions`` and ``mass_cancel_spread`` run in the large build and the others in the small
 build, most of them also with a large form that has the suffix ``_large``.
-Four checks run in every top-level test and are not repeated in the table:
+These checks run in every top-level test and are not repeated in the table:
 the latency of every decision, the fields of every decision and audit record
 against the model, the ledger, order state and counter readback at the end,
-and the three invariants below.
+the judgement of every ``s_ref`` stall, the read data that the register map
+fixes, and the three invariants below.
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +482,16 @@ and the three invariants below.
        ``model_stage_before_boundary``, ``model_hold_after_boundary``,
        ``register_access``, ``epoch_wrap``
    * - Staging errors 1 to 3
-     - ``static_rejects`` (error 2), ``register_refusals`` (errors 1 and 3)
+     - ``static_rejects`` (error 2), ``register_refusals`` (errors 1 and 3),
+       ``register_corner_cases`` (the order of the errors)
+   * - Register corner cases: ``KILL_SESSION`` bits at and above
+       ``NUM_SESSIONS``, reads of write-only registers, the global table at
+       an index other than 0, the staging error order and its clearing, the
+       readback result held, ``STATUS`` read during initialization
+     - ``register_corner_cases``
+   * - Reference price updates and the s_ref hold rule
+     - every test (stalls of ``s_ref``), ``reference_prices``,
+       ``reference_stalls``
    * - Instrument commands and their results
      - ``instrument_eviction``, ``register_access``, ``eviction_chain_lookup``
    * - Hash functions
@@ -441,9 +528,9 @@ position from the fills every 64 records and at the end of the test, and the
 ledgers are then read back from the design. Every accepted new order or
 replace that raised its R or Q is checked, once applied, against the limits
 of the epoch stamped on it: the account is enabled, the net limits hold, the
-other exposure limits hold unless the order reduces risk, and where the
-instrument index is certain the instrument's flags, maximum quantity and
-maximum notional hold. Every order record must have exactly one decision by
+other exposure limits hold unless the order reduces risk, and the
+instrument's flags, maximum quantity, maximum notional and position limits
+hold under at least one index that the order may have seen. Every order record must have exactly one decision by
 the end of the test, a second decision matches no record, and the decisions
 of a session leave each of ``m_ord`` and ``m_rsp`` in the order in which their
 records completed.
@@ -939,8 +1026,6 @@ Testbench
   proof that no flagged record follows, and drops the stalls still waiting for
   judgement at a reset. Both are the testbench's margins, not figures of the
   specification.
-* ``s_ref`` stalls are not judged, and the epoch limit check skips the
-  instrument limits while an instrument command leaves the index uncertain.
 * The reset tests ``reset_registers``, ``register_refusals`` and
   ``reset_first_edge`` have no large-build form.
 
@@ -961,10 +1046,3 @@ Specification and design choices
 * A RAM wrapper's staged write can land once at the first clock edge of reset
   from power-up register values, because the staged enable is reset only from
   that edge. The tables are cleared after reset, so no row survives it.
-* The interface specification does not say what a write of a
-  ``KILL_SESSION`` bit at or above ``NUM_SESSIONS`` does, whether a read of a
-  write-only register is refused, what staging the global table at an index
-  other than 0 does, which staging error wins when several apply, whether the
-  hit bit of ``READ_STATUS`` survives a later write of a ``READ_*`` register,
-  or how bit 0 of ``STATUS`` can be read while the AXI4-Lite port is not ready
-  during initialization. The tests do not exercise these cases.
