@@ -311,6 +311,11 @@ reference price, one session in the small build and four in
 ``reference_stalls_large``. In the runs of this tree it judged 3,616 stall
 cycles in the small build and 1,451 in the large build. Every one of them was
 a framing hold, so no test has yet shown two updates waiting at a stall.
+On a copy of the testbench whose framing hold for ``s_ref`` was one cycle
+short, ``reference_stalls`` (seed of the list) failed with 3 stalls against
+the rule, the first at cycle 10,424, and 912 of the 915 cycles taken from the
+hold were explained by two updates that may wait, which shows how loose the
+latest write is as a bound.
 
 The epoch limit check tests the instrument limits under every index that the
 order may have seen while an instrument command was in flight. It fails only
