@@ -51,7 +51,12 @@ Tests that share a testbench and a file list share one binary. The runner
 builds each binary once with assertions on and with Verilator's line, branch
 and user coverage, splits its C++ so that the files compile side by side at
 ``-O1``, and starts a binary's tests as soon as it is linked, the longest time
-limit first. Each test writes its coverage file into its run folder, and
+limit first. The top-level testbench stays at ``-O1`` too. At ``-O2`` the
+large build took 763 CPU seconds against 262 and the small build 450 against
+285, while a large-build test ran only 7 to 14 % faster. The unit testbenches
+that differ in their top module or file list differ in a structural parameter
+(a table size, a FIFO depth or its storage, or the RAM view), so they cannot
+share a binary. Each test writes its coverage file into its run folder, and
 ``make coverage`` merges what the last ``make test`` left, so one build and one
 run serve both targets. The results of a run are in
 ``build/tests/results.tsv``.

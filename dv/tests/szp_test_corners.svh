@@ -180,12 +180,14 @@ class szp_test_fill_after_cancel extends szp_test;
     report(0, EXEC_CANCELLED, order);
     report(0, EXEC_FILL, order, 70, 1000);
 
+    // Spread the fill over every session, because one session's s_ord takes six cycles an order
     step("fill every handle but one");
     fillers = env.num_handles - env.model.live_count - 1;
     for (int index = 0; index < fillers; index++) begin
-      env.clients[0].send(env.clients[0].new_order(
-                          1 + index % 4, env.instrument_id(2 + index % 4), index % 2, 1, 100, coid
-                          ));
+      int session = index % env.num_sessions;
+      env.clients[session].send(env.clients[session].new_order(
+                                1 + index % 4, env.instrument_id(2 + index % 4), index % 2, 1, 100,
+                                coid));
       if (index % 1024 == 1023) step($sformatf("%0d orders sent", index + 1));
     end
     env.wait_quiet();

@@ -601,8 +601,10 @@ class szp_test_mass_cancel extends szp_test_kill_base;
     bring_up(16, 16);
     kill_setup();
 
-    // Orders that come and go, so that the next handles are high
-    step($sformatf("%0d orders filled at once on %0d sessions", churn, sessions));
+    // Orders that come and go, so that the next handles are high. The venue rejects each of them,
+    // because a reject frees the handle with one report where an acknowledgement and a fill take
+    // two, and s_exe would otherwise pace the churn at twelve cycles an order.
+    step($sformatf("%0d orders rejected by the venue on %0d sessions", churn, sessions));
     for (int session = 0; session < sessions; session++) begin
       env.clients[session].accounts.delete();
       for (int account = 1; account < 16; account++) env.clients[session].accounts.push_back(account);
@@ -610,8 +612,8 @@ class szp_test_mass_cancel extends szp_test_kill_base;
       env.clients[session].replace_percent = 0;
       env.clients[session].duplicate_percent = 0;
       env.clients[session].bad_field_percent = 0;
-      env.venues[session].reject_percent = 0;
-      env.venues[session].fill_percent = 100;
+      env.venues[session].reject_percent = 100;
+      env.venues[session].fill_percent = 0;
       env.venues[session].partial_percent = 0;
       env.venues[session].unsolicited_percent = 0;
       env.venues[session].late_fill_percent = 0;
@@ -625,6 +627,7 @@ class szp_test_mass_cancel extends szp_test_kill_base;
                    env.model.live_count));
 
     // Orders of the target account that the venue leaves open
+    for (int session = 0; session < sessions; session++) env.venues[session].reject_percent = 0;
     if (spread) step($sformatf("%0d orders of account %0d on every session", orders, target_account));
     else step($sformatf("%0d orders of account %0d on session 0", orders, target_account));
     freeze_venues();
