@@ -13,7 +13,7 @@ WAIVERS    := rtl/lint/waivers.vlt
 # slang waiver: a width cast written for parameterized sizes is a no-op in some builds
 SLANG_WAIVERS := -Wno-useless-cast
 
-.PHONY: lint elab test coverage test-long synth ram-tables pnr gate-sim gate-test model mutants formal formal-long clean
+.PHONY: lint elab test coverage test-long synth synth-large ram-tables pnr gate-sim gate-test model mutants formal formal-long clean
 
 # Lint every build with both tools. The RAM macro view gets slang only, because
 # Verilator takes minutes over thousands of macro instances.
@@ -54,10 +54,12 @@ test-long:
 	$(PYTHON) scripts/run_tests.py --list dv/tests_long.list --build-dir $(BUILD)/tests-long --jobs $(JOBS)
 
 # Synthesize and time every build on ASAP7 with the RAM macro view, one
-# top-level unit per Yosys process, then check the timing between units. Needs
-# FLOW_HOME. SYNTH_FLAGS=--speed-script maps with the flow's ABC script instead
-# of the single pass, SYNTH_FLAGS=--keep-done keeps units already finished, and
-# SYNTH_FLAGS=--report-only times the netlists of an earlier run again.
+# top-level unit per Yosys process, then time the unit netlists and the
+# top-level glue as one block in OpenROAD. Needs FLOW_HOME.
+# SYNTH_FLAGS=--speed-script maps with the flow's ABC script instead of the
+# single pass, SYNTH_FLAGS=--keep-done keeps units already finished,
+# SYNTH_FLAGS=--report-only times the netlists of an earlier run again and
+# SYNTH_FLAGS=--block-only times only the block again.
 SYNTH_THREADS ?= 2
 SYNTH_FLAGS ?=
 
@@ -66,6 +68,16 @@ synth: $(addprefix synth-units-,$(BUILDS))
 synth-units-%:
 	$(PYTHON) scripts/synth.py --build $* --units --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) \
 	  --out $(BUILD)/synth/$*-units
+
+# Synthesize the large build's units SYNTH_PARALLEL at a time, then time the
+# block. A run takes many hours and up to two large units' memory, so it stays
+# outside CI. Start it with nohup and read the log in SYNTH_LARGE_OUT.
+SYNTH_PARALLEL  ?= 2
+SYNTH_LARGE_OUT ?= $(BUILD)/synth/large-units
+
+synth-large:
+	$(PYTHON) scripts/synth.py --build large --units --parallel $(SYNTH_PARALLEL) \
+	  --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) --out $(SYNTH_LARGE_OUT)
 
 # Synthesize a build in one Yosys process, keeping one module per top-level
 # unit. A run of the large build this way ran out of memory.

@@ -14,8 +14,8 @@ ROOT = Path(__file__).resolve().parent.parent
 
 CLOCK_PS = 2560
 
-# Top-level instances timed one per Yosys process. Every other instance
-# repeats one of these with only its session index changed.
+# Top-level units in the order they are run, one per Yosys process. The units
+# of further sessions follow their session 0 entry.
 UNITS = [
     "u_decision",
     "u_issue",
@@ -60,7 +60,6 @@ MACROS = [
 DONT_USE = ["*x1p*_ASAP7*", "*xp*_ASAP7*", "SDF*", "ICG*"]
 SUMMARY_ROW = re.compile(r"^(\S+) \([^)]*\)\s+(\S+) \([^)]*\)\s+(-?\d+(?:\.\d+)?)$")
 INDEX = re.compile(r"\[\d+\]")
-BITWISE = {"$buf", "$pos", "$not", "$and", "$or", "$xor", "$xnor", "$mux"}
 UNIT_SDC = """# Unit timing constraints
 
 set period {period}
@@ -176,11 +175,16 @@ def main():
                         help="synthesize one instance, given by path (u_exposure.u_ledger) or "
                         "by module (szp_exposure, its first instance)")
     parser.add_argument("--units", action="store_true",
-                        help="synthesize every top-level unit in turn, each in its own Yosys "
-                        "process, and check the timing between units")
+                        help="synthesize every top-level unit, each in its own Yosys process, "
+                        "and time them with the top-level glue as one block")
+    parser.add_argument("--parallel", type=int, default=1,
+                        help="with --units, unit processes to run at a time")
+    parser.add_argument("--block-only", action="store_true",
+                        help="with --units, time the block again from the unit netlists and "
+                        "glue that an earlier run left in --out")
     parser.add_argument("--keep-done", action="store_true",
-                        help="with --units, keep the elaboration and the unit reports that an "
-                        "earlier run of the same tree finished")
+                        help="with --units, keep the elaboration, the glue and the unit reports "
+                        "that an earlier run of the same tree finished")
     parser.add_argument("--rtlil", default="", help=argparse.SUPPRESS)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--paths", type=int, default=10, help="worst paths to print")
@@ -189,8 +193,7 @@ def main():
                         help="print the figures of an earlier run in --out")
     parser.add_argument("--report-only", action="store_true",
                         help="time again the netlists that an earlier run left in --out, "
-                        "skipping Yosys; with --units, every unit and the check between "
-                        "units")
+                        "skipping Yosys; with --units, every unit and the block")
     parser.add_argument("--speed-script", action="store_true",
                         help="map with the flow's ABC speed script instead of the single pass")
     parser.add_argument("--no-repair", action="store_true",
@@ -204,13 +207,14 @@ def main():
     platform = Path(flow) / "platforms" / "asap7"
     lib_dir = platform / "lib" / "NLDM"
     cell_libs = [lib_dir / name for name in CELL_LIBS]
+    fast_cell_libs = [lib_dir / name.replace("_SS_", "_FF_") for name in CELL_LIBS]
     macro_libs = [lib_dir / f"{name}.lib" for name in MACROS]
     lefs = [platform / "lef" / name for name in CELL_LEFS] + \
         [platform / "lef" / f"{name}.lef" for name in MACROS]
     latch_map = platform / "yoSys" / "cells_latch_R.v"
     set_rc = platform / "setRC.tcl"
-    missing = [str(path) for path in cell_libs + macro_libs + lefs + [latch_map, set_rc]
-               if not path.exists()]
+    missing = [str(path) for path in cell_libs + fast_cell_libs + macro_libs + lefs +
+               [latch_map, set_rc] if not path.exists()]
     if missing:
         return fail(f"missing platform files: {' '.join(missing)}")
     repair = not args.no_repair
@@ -227,11 +231,13 @@ def main():
         "SZP_TOP": "szp_gate",
         "SZP_UNIT": args.unit,
         "SZP_SPLIT": "",
+        "SZP_GLUE": "",
         "SZP_RTLIL": args.rtlil,
         "SZP_FILELIST": f"rtl/szp_{args.build}.f",
         "SZP_OUT": str(out),
         "SZP_THREADS": str(args.threads),
         "SZP_CELL_LIBS": " ".join(str(path) for path in cell_libs),
+        "SZP_FAST_CELL_LIBS": " ".join(str(path) for path in fast_cell_libs),
         "SZP_MACRO_LIBS": " ".join(str(path) for path in macro_libs),
         "SZP_LEFS": " ".join(str(path) for path in lefs),
         "SZP_SET_RC": str(set_rc),
@@ -390,9 +396,8 @@ def unit_folder(path):
 
 def unit_figures(out):
     """Return the figures of one unit run, or None when a report is missing."""
-    names = ["stat.json", "design.txt", "timing_totals.txt", "repaired_totals.txt",
-             "timing_ports.txt", "repaired_ports.txt", "repaired_macro_pins.txt",
-             "timing_through.txt", "repaired_through.txt"]
+    names = ["stat.json", "design.txt", "repaired.v", "timing_totals.txt", "repaired_totals.txt",
+             "repaired_macro_pins.txt"]
     if any(not (out / name).exists() for name in names):
         return None
     stat, design = read_statistics(out)
@@ -411,20 +416,6 @@ def port_slack(word):
         return None
     slack = float(word)
     return None if abs(slack) > 1e9 else slack
-
-
-def read_ports(path):
-    """Return the worst slack of each port bit, None where no path is constrained."""
-    ports = {}
-    for line in path.read_text().splitlines():
-        words = line.split()
-        if len(words) != 3 or words[0] not in ("input", "output"):
-            raise ValueError(f"unparsed line in {path}: {line}")
-        try:
-            ports[words[1]] = port_slack(words[2])
-        except ValueError:
-            raise ValueError(f"unparsed slack in {path}: {line}") from None
-    return ports
 
 
 def read_through(path):
@@ -450,70 +441,151 @@ def read_through(path):
     return registered, captured, through
 
 
+def read_units(split):
+    """Return the top-level units that the elaboration listed, in the order of UNITS."""
+    listed = []
+    for line in (split / "units.txt").read_text().splitlines():
+        words = line.split()
+        if len(words) != 3:
+            raise ValueError(f"unparsed line in {split / 'units.txt'}: {line}")
+        listed.append({"path": words[0], "module": words[1], "base": words[2]})
+    order = {path: index for index, path in enumerate(UNITS)}
+    unknown = [unit["path"] for unit in listed
+               if SESSION.sub("g_session[0]", unit["path"]) not in order]
+    if unknown:
+        raise ValueError(f"top-level instances missing from the unit list: {' '.join(unknown)}")
+    missing = [path for path in UNITS if path not in {unit["path"] for unit in listed}]
+    if missing:
+        raise ValueError(f"units not found below szp_gate: {' '.join(missing)}")
+    return sorted(listed, key=lambda unit: (order[SESSION.sub("g_session[0]", unit["path"])],
+                                            unit["path"]))
+
+
+def unit_command(args, repair, unit, split, unit_out):
+    command = [sys.executable, __file__, "--build", args.build, "--unit", unit["path"],
+               "--rtlil", str(split / f"{unit['module']}.il"),
+               "--out", str(unit_out), "--threads", str(args.threads),
+               "--paths", str(args.paths), "--root", args.root]
+    if args.speed_script:
+        command.append("--speed-script")
+    if not repair:
+        command.append("--no-repair")
+    if args.report_only:
+        command.append("--report-only")
+    return command
+
+
+def synthesize_units(args, out, repair, units, pending, split):
+    """Run one process per pending unit, args.parallel at a time. Return 1 on a failure."""
+    status = 0
+    running = []
+    queue = [unit for unit in units if unit["path"] in pending]
+    total = len(queue)
+    started = 0
+    while queue or running:
+        while queue and len(running) < args.parallel:
+            unit = queue.pop(0)
+            started += 1
+            unit_out = out / unit_folder(unit["path"])
+            command = unit_command(args, repair, unit, split, unit_out)
+            print(f"synth: unit {started} of {total}, {unit['path']}", flush=True)
+            if args.parallel == 1:
+                running.append((unit, subprocess.Popen(command), None))
+                continue
+
+            # Keep each unit's progress in its own log when units overlap
+            unit_out.mkdir(parents=True, exist_ok=True)
+            log = open(out / f"{unit_folder(unit['path'])}.log", "w")
+            running.append((unit, subprocess.Popen(command, stdout=log,
+                                                   stderr=subprocess.STDOUT), log))
+        time.sleep(1 if args.parallel == 1 else 10)
+        for entry in list(running):
+            unit, process, log = entry
+            if process.poll() is None:
+                continue
+            running.remove(entry)
+            if log is not None:
+                log.close()
+            if process.returncode:
+                print(f"synth: unit {unit['path']} stopped", flush=True)
+                status = 1
+            elif args.parallel > 1:
+                print(f"synth: unit {unit['path']} done", flush=True)
+    return status
+
+
 def run_units(args, out, repair, env, root):
     out.mkdir(parents=True, exist_ok=True)
     status = 0
-    pending = [] if args.summary_only else \
-        [path for path in UNITS if not (args.keep_done and unit_figures(out / unit_folder(path)))]
-    if args.report_only and not (out / "top.json").exists():
-        return fail(f"no top.json in {out} to time again")
-
-    # Elaborate the build once and write each unit to its own file, unless an
-    # earlier run of the same tree left every file still needed
     split = out / "split"
-    kept = args.keep_done and (out / "top.json").exists() and \
-        all((split / f"{unit_folder(path)}.il.module").exists() for path in pending)
-    if pending and (kept or args.report_only):
+    glue = out / "glue"
+
+    # Elaborate the build once, write each unit to its own file and map the
+    # top-level glue, unless an earlier run of the same tree left them
+    earlier = args.report_only or args.block_only or args.summary_only
+    reuse = args.keep_done or earlier
+    kept = reuse and (split / "units.txt").exists() and (glue / "netlist.v").exists()
+    if kept:
+        try:
+            units = read_units(split)
+        except (OSError, ValueError) as error:
+            return fail(str(error))
+        kept = all((split / f"{unit['module']}.il.module").exists() for unit in units)
+    if kept:
         print(f"synth: {args.build} build, keeping the elaboration in {split}", flush=True)
-    elif pending:
-        split.mkdir(exist_ok=True)
-        for stale in split.glob("*"):
-            stale.unlink()
-        files = []
-        for path in pending:
-            files += [path, str(split / f"{unit_folder(path)}.il")]
-        split_env = dict(env, SZP_OUT=str(out), SZP_SPLIT=" ".join(files))
-        print(f"synth: {args.build} build, elaborating once for {len(pending)} units", flush=True)
-        if run("Yosys elaboration", ["yosys", "-q", "-l", str(out / "split.log"), "-c",
-                                     str(ROOT / "syn" / "szp_synth.tcl")],
+    elif earlier:
+        return fail(f"no elaboration and glue netlist in {out} from an earlier run")
+    else:
+        for folder in (split, glue):
+            folder.mkdir(exist_ok=True)
+            for stale in folder.glob("*"):
+                stale.unlink()
+        split_env = dict(env, SZP_OUT=str(out), SZP_SPLIT=str(split), SZP_GLUE=str(glue))
+        print(f"synth: {args.build} build, elaborating once for every unit and the glue",
+              flush=True)
+        if run("Yosys elaboration and glue", ["yosys", "-q", "-l", str(out / "split.log"), "-c",
+                                              str(ROOT / "syn" / "szp_synth.tcl")],
                out / "split.out", split_env, root):
             return fail(f"Yosys stopped, see {out / 'split.log'}")
+        if not (glue / "netlist.v").exists():
+            return fail(f"Yosys wrote no glue netlist, see {out / 'split.log'}")
+        try:
+            units = read_units(split)
+        except (OSError, ValueError) as error:
+            return fail(str(error))
 
     # Synthesize and time each unit in its own process
-    for index, path in enumerate(UNITS):
-        unit_out = out / unit_folder(path)
-        if path not in pending:
-            continue
-        print(f"synth: unit {index + 1} of {len(UNITS)}, {path}", flush=True)
-        command = [sys.executable, __file__, "--build", args.build, "--unit", path,
-                   "--rtlil", str(split / f"{unit_folder(path)}.il"),
-                   "--out", str(unit_out), "--threads", str(args.threads),
-                   "--paths", str(args.paths), "--root", args.root]
-        if args.speed_script:
-            command.append("--speed-script")
-        if not repair:
-            command.append("--no-repair")
-        if args.report_only:
-            command.append("--report-only")
-        if subprocess.run(command).returncode:
-            print(f"synth: unit {path} stopped", flush=True)
-            status = 1
+    pending = set() if args.summary_only or args.block_only else \
+        {unit["path"] for unit in units
+         if not (args.keep_done and unit_figures(out / unit_folder(unit["path"])))}
+    if pending:
+        print(f"synth: {len(pending)} of {len(units)} units to synthesize, "
+              f"{args.parallel} at a time", flush=True)
+        status = synthesize_units(args, out, repair, units, pending, split)
 
     # Tabulate the units
     rows = []
-    figures = {}
-    for path in UNITS:
-        unit = unit_figures(out / unit_folder(path))
-        if unit is None:
-            print(f"synth: FAILED, unit {path} has no complete reports in "
-                  f"{out / unit_folder(path)}", flush=True)
+    complete = True
+    for unit in units:
+        figures = unit_figures(out / unit_folder(unit["path"]))
+        if figures is None:
+            print(f"synth: FAILED, unit {unit['path']} has no complete reports in "
+                  f"{out / unit_folder(unit['path'])}", flush=True)
             status = 1
+            complete = False
             continue
-        figures[path] = unit
-        rows.append(f"{path:34} {unit['design']:18} {unit['cells']:9} {unit['macros']:6} "
-                    f"{unit['area']:11.0f} {unit['mapped']['wns']:>10} "
-                    f"{unit['mapped']['failing']:>7} {unit['repaired']['wns']:>10} "
-                    f"{unit['repaired']['failing']:>7}")
+        if figures["design"] != unit["module"]:
+            print(f"synth: FAILED, unit {unit['path']} holds module {figures['design']} "
+                  f"instead of {unit['module']}", flush=True)
+            status = 1
+            complete = False
+            continue
+        if float(figures["repaired"]["wns"]) < 0:
+            status = 1
+        rows.append(f"{unit['path']:34} {unit['base']:18} {figures['cells']:9} "
+                    f"{figures['macros']:6} {figures['area']:11.0f} "
+                    f"{figures['mapped']['wns']:>10} {figures['mapped']['failing']:>7} "
+                    f"{figures['repaired']['wns']:>10} {figures['repaired']['failing']:>7}")
     header = (f"{'instance':34} {'module':18} {'cells':>9} {'macros':>6} {'area um^2':>11} "
               f"{'mapped ps':>10} {'failing':>7} {'buffered':>10} {'failing':>7}")
     table = "\n".join([header] + rows)
@@ -521,323 +593,113 @@ def run_units(args, out, repair, env, root):
     print(f"synth: {args.build} build by unit, worst slack as mapped and after buffering, "
           f"clock {CLOCK_PS} ps, ports budgeted {UNIT_IO_SHARE:.0%} of the period")
     print(table, flush=True)
-    for path, unit in figures.items():
-        if float(unit["repaired"]["wns"]) < 0:
-            status = 1
 
-    # Check the connections between units
-    if len(figures) != len(UNITS):
-        print("synth: FAILED, the timing between units needs every unit", flush=True)
+    # Time the whole block from the unit netlists and the glue
+    if not complete:
+        print("synth: FAILED, the block timing needs the netlist of every unit", flush=True)
         return 1
-    try:
-        if check_connections(out, figures):
-            status = 1
-    except (OSError, ValueError, KeyError) as error:
-        return fail(f"the timing between units could not be checked: {error}")
+    if args.summary_only:
+        block_status = summarize_block(args, out / "block")
+    else:
+        block_status = block_timing(args, out, units, env, root)
+    if block_status:
+        status = 1
     if status:
-        print("synth: FAILED, a unit or a connection misses the clock or has no report", flush=True)
+        print("synth: FAILED, a unit or the block misses the clock or has no report", flush=True)
     return status
 
 
-def glue_sources(cell):
-    """Return each output bit of a top-level glue cell with the input bits it depends on."""
-    directions = cell.get("port_directions", {})
-    connections = cell["connections"]
-    inputs = [port for port in connections if directions.get(port) == "input"]
-    outputs = [port for port in connections if directions.get(port) == "output"]
-    pairs = []
-
-    # Bitwise cells map bit to bit, with a select feeding every bit
-    if cell["type"] in BITWISE and outputs == ["Y"]:
-        width = len(connections["Y"])
-        data = [port for port in inputs if port != "S"]
-        if all(len(connections[port]) == width for port in data):
-            for index, bit in enumerate(connections["Y"]):
-                sources = [connections[port][index] for port in data] + connections.get("S", [])
-                pairs.append((bit, [source for source in sources if not isinstance(source, str)]))
-            return pairs
-
-    # Anything else maps every input bit to every output bit
-    every = [bit for port in inputs for bit in connections[port] if not isinstance(bit, str)]
-    return [(bit, every) for port in outputs for bit in connections[port]]
+def read_block_totals(path, keys):
+    totals = read_totals(path)
+    missing = [key for key in keys if key not in totals]
+    if missing:
+        raise ValueError(f"{path} holds no {' '.join(missing)}")
+    for key in keys:
+        float(totals[key])
+    return totals
 
 
-def check_connections(out, figures):
-    """Check every path between units against one period. Return 1 on a miss."""
-    # Read how the top connects its units
-    top_json = out / "top.json"
-    netlist = json.loads(top_json.read_text())
-    top = netlist["modules"]["szp_gate"]
+def block_timing(args, out, units, env, root):
+    """Time every unit netlist with the glue in one run at each corner. Return 1 on a miss."""
+    block = out / "block"
+    block.mkdir(exist_ok=True)
+    for stale in block.glob("*"):
+        stale.unlink()
+    netlists = [out / unit_folder(unit["path"]) / "repaired.v" for unit in units] + \
+        [out / "glue" / "netlist.v"]
+    missing = [str(path) for path in netlists if not path.exists()]
+    if missing:
+        return fail(f"missing netlists: {' '.join(missing)}")
+    block_env = dict(env, SZP_OUT=str(block), SZP_NETLISTS=" ".join(str(path) for path in netlists),
+                     SZP_UNIT_MODULES=" ".join(unit["module"] for unit in units),
+                     SZP_SDC=str(ROOT / "syn" / "szp_gate.sdc"))
 
-    views = {"mapped": "timing", "buffered": "repaired"}
-    ports = {}
-    slacks = {}
-    for path in figures:
-        folder = out / unit_folder(path)
-        ports[path] = {view: read_ports(folder / f"{prefix}_ports.txt")
-                       for view, prefix in views.items()}
-        slacks[path] = {view: read_through(folder / f"{prefix}_through.txt")
-                        for view, prefix in views.items()}
-        for view, prefix in views.items():
-            registered, captured, through = slacks[path][view]
-            listed = set(registered) | set(captured)
-            named = set(through) | {start for entries in through.values()
-                                    for start, _, _ in entries}
-            if listed != set(ports[path][view]) or not named <= listed:
-                raise ValueError(f"{folder / f'{prefix}_through.txt'} and its ports report "
-                                 "list different ports")
+    # Check setup at the slow corner and hold at the fast corner
+    print(f"synth: {args.build} block, {len(units)} buffered unit netlists and the glue as "
+          f"mapped, linked at szp_gate, reports in {block}", flush=True)
+    corners = [("setup", "max", "slow", env["SZP_CELL_LIBS"]),
+               ("hold", "min", "fast", env["SZP_FAST_CELL_LIBS"])]
+    for check, delay, corner, libs in corners:
+        corner_env = dict(block_env, SZP_CHECK=check, SZP_DELAY=delay, SZP_CELL_LIBS=libs)
+        if run(f"OpenSTA block {check}, {corner} corner",
+               ["sta", "-no_splash", "-exit", str(ROOT / "syn" / "szp_block.tcl")],
+               block / f"{check}.log", corner_env, root):
+            return fail(f"OpenSTA stopped, see {block / f'{check}.log'}")
+    return summarize_block(args, block)
 
-    # Find the timed run of each instance
-    def timed(cell_type):
-        match = re.match(r"^\\?\w+\$szp_gate\.(.+)$", cell_type)
-        if not match:
-            return None
-        path = match.group(1)
-        if path in figures:
-            return path
-        if SESSION.sub("g_session[0]", path) in figures:
-            return SESSION.sub("g_session[0]", path)
-        raise KeyError(f"no timed run for the instance {path}")
 
-    def bit_name(port, index, width):
-        return f"{port}[{index}]" if width > 1 else port
+def link_errors(log):
+    text = log.read_text(errors="replace")
+    return [line for line in text.splitlines()
+            if re.match(r"^\[?(ERROR|Error)", line) or "black box" in line.lower()
+            or "not found" in line.lower()]
 
-    # Index drivers and loads of every net bit
-    drivers = {}
-    loads = {}
-    inputs_of = {}
-    forward = {}
-    backward = {}
-    for name, cell in top["cells"].items():
-        path = timed(cell["type"])
-        directions = cell.get("port_directions", {})
-        for port, bits in cell["connections"].items():
-            if path is not None and port in ("clk", "rst"):
-                continue
-            direction = directions.get(port)
-            if direction not in ("input", "output"):
-                raise KeyError(f"cell {name} has no direction for {port}")
-            names = [None] * len(bits)
-            if path is not None:
-                names = [bit_name(port, index, len(bits)) for index in range(len(bits))]
-                known = ports[path]["buffered"]
-                if any(bit not in known for bit in names):
-                    names = [f"{port}[{index}]" for index in range(len(bits))]
-                if any(bit not in known for bit in names):
-                    raise KeyError(f"port {port} of {name} is not in the reports of {path}")
-            for bit, bit_label in zip(bits, names):
-                if path is not None and direction == "input":
-                    inputs_of[(name, bit_label)] = bit
-                if isinstance(bit, str):
-                    continue
-                endpoint = (name, path, bit_label)
-                if direction == "output":
-                    drivers[bit] = endpoint
-                else:
-                    loads.setdefault(bit, []).append(endpoint)
-        if path is None:
-            for bit, sources in glue_sources(cell):
-                if isinstance(bit, str):
-                    continue
-                backward[bit] = sources
-                for source in sources:
-                    forward.setdefault(source, set()).add(bit)
-    top_inputs = {}
-    top_outputs = {}
-    for port, entry in top["ports"].items():
-        for index, bit in enumerate(entry["bits"]):
-            if isinstance(bit, str) or port in ("clk", "rst"):
-                continue
-            label = bit_name(port, index, len(entry["bits"]))
-            (top_inputs if entry["direction"] == "input" else top_outputs)[bit] = label
 
-    def reached(bit):
-        """Return the unit inputs and top-level outputs that a net bit reaches through glue."""
-        seen = {bit}
-        frontier = [bit]
-        units = []
-        outputs = []
-        while frontier:
-            current = frontier.pop()
-            if current in top_outputs:
-                outputs.append(top_outputs[current])
-            for load_name, load_path, load_port in loads.get(current, []):
-                if load_path is not None:
-                    units.append((load_name, load_path, load_port))
-            for following in forward.get(current, ()):
-                if following not in seen:
-                    seen.add(following)
-                    frontier.append(following)
-        return units, outputs
+def summarize_block(args, block):
+    """Print the block figures from the reports. Return 1 on a miss or a missing report."""
+    for log in (block / "setup.log", block / "hold.log"):
+        errors = link_errors(log)
+        if errors:
+            return fail(f"{log} reports {errors[0]}")
+    try:
+        setup = read_block_totals(block / "setup_totals.txt",
+                                  ("wns", "tns", "failing", "cross_wns", "cross_failing",
+                                   "between_wns", "between_failing"))
+        hold = read_block_totals(block / "hold_totals.txt",
+                                 ("whs", "failing", "cross_whs", "cross_failing"))
+        views = {name: summary_rows(block / f"{name}.txt")
+                 for name in ("setup_summary", "cross_summary", "between_summary",
+                              "hold_summary", "cross_hold_summary")}
+    except (OSError, ValueError) as error:
+        return fail(f"the block reports could not be read: {error}")
+    empty = [name for name, rows in views.items() if not rows]
+    if empty:
+        return fail(f"no path in {' '.join(empty)} of {block}")
 
-    def sources(bit):
-        """Return the unit outputs and top-level inputs that drive a net bit through glue."""
-        seen = {bit}
-        frontier = [bit]
-        found = []
-        while frontier:
-            current = frontier.pop()
-            if current in drivers and drivers[current][1] is not None:
-                found.append(("unit", drivers[current]))
-            elif current in top_inputs:
-                found.append(("port", top_inputs[current]))
-            elif current in backward:
-                for source in backward[current]:
-                    if source not in seen:
-                        seen.add(source)
-                        frontier.append(source)
-            elif current not in (top["ports"]["clk"]["bits"] + top["ports"]["rst"]["bits"]):
-                raise ValueError(f"net bit {current} has no driver")
-        return found
-
-    # Trace a feed-through output back to registers or top-level inputs
-    # Each start keeps only its worst route, as the summed port slacks, the
-    # connections crossed, whether a bound stands in for an exact slack, and
-    # the route. Keeping every route can grow with the product of the fanins.
-    share = 2 * UNIT_IO_SHARE * CLOCK_PS
-    memo = {}
-
-    def keep(found, start, entry):
-        if start not in found or \
-                entry[0] - share * entry[1] < found[start][0] - share * found[start][1]:
-            found[start] = entry
-
-    def chains(name, path, label, view, stack):
-        key = (name, label, view)
-        if key in memo:
-            return memo[key]
-        if key in stack:
-            raise ValueError(f"combinational loop between units through {name}/{label}")
-        stack.add(key)
-        found = {}
-        for in_label, slack, bounded in slacks[path][view][2].get(label, ()):
-            hop = f"{name} ({in_label} to {label})"
-            if (name, in_label) not in inputs_of:
-                raise KeyError(f"input {in_label} of {name} is not connected at the top")
-            bit = inputs_of[(name, in_label)]
-            if isinstance(bit, str):
-                continue
-            for kind, source in sources(bit):
-                if kind == "port":
-                    keep(found, source, (slack, 0, bounded, (source, hop)))
-                    continue
-                source_name, source_path, source_label = source
-                start = slacks[source_path][view][0][source_label]
-                if start is not None:
-                    origin = f"{source_name}/{source_label}"
-                    keep(found, origin, (start + slack, 1, bounded, (origin, hop)))
-                traced = chains(source_name, source_path, source_label, view, stack)
-                for origin, (before, crossed, before_bounded, route) in traced.items():
-                    keep(found, origin, (before + slack, crossed + 1, bounded or before_bounded,
-                                         route + (hop,)))
-        stack.discard(key)
-        memo[key] = found
-        return found
-
-    # Follow each unit output through top-level glue to the unit inputs it reaches
-    direct = []
-    chained = {}
-    unconstrained = 0
-    for bit, (driver_name, driver_path, driver_port) in drivers.items():
-        if driver_path is None:
-            continue
-        units, outputs = reached(bit)
-        start = f"{driver_name}/{driver_port}"
-        for load_name, load_path, load_port in units:
-            slack_pair = []
-            for view in views:
-                # An input left unconnected as mapped stays so after buffering
-                launch = slacks[driver_path][view][0][driver_port]
-                capture = slacks[load_path][view][1][load_port]
-                if ports[load_path]["mapped"][load_port] is None:
-                    capture = None
-                slack_pair.append(None if launch is None or capture is None
-                                  else launch + capture - share)
-            if slack_pair[1] is None:
-                unconstrained += 1
-            else:
-                direct.append((slack_pair[1], slack_pair[0], (start, f"{load_name}/{load_port}"),
-                               False))
-
-        # Chain the paths that pass through the driver
-        ends = [(f"{name}/{port}", path, port) for name, path, port in units] + \
-            [(port, None, None) for port in outputs]
-        for view in views:
-            traced = chains(driver_name, driver_path, driver_port, view, set())
-            if not traced:
-                continue
-            for end, load_path, load_port in ends:
-                capture = 0.0
-                crossing = 0
-                if load_path is not None:
-                    capture = slacks[load_path][view][1][load_port]
-                    crossing = 1
-                    if capture is None or ports[load_path]["mapped"][load_port] is None:
-                        continue
-                for origin, (before, crossed, bounded, route) in traced.items():
-                    # A path from a top-level input to a top-level output
-                    # stays within one unit, whose own report times it
-                    if crossed + crossing == 0:
-                        continue
-                    entry = chained.setdefault((origin, end), [None, None, False, None])
-                    entry[0 if view == "buffered" else 1] = \
-                        before + capture - share * (crossed + crossing)
-                    entry[2] = entry[2] or bounded
-                    if view == "buffered":
-                        entry[3] = route + (end,)
-    results = direct + [(buffered, mapped, route, bounded)
-                        for buffered, mapped, bounded, route in chained.values()
-                        if buffered is not None]
-    if not direct:
-        raise ValueError("no constrained connection between units was found")
-
-    # Report the connections and chained paths, worst first
-    results.sort(key=lambda row: row[0])
-    lines = [f"{buffered:9.1f} {'-' if mapped is None else f'{mapped:.1f}':>9}  "
-             f"{'  ->  '.join(route)}{'  (bound)' if bounded else ''}"
-             for buffered, mapped, route, bounded in results]
-    (out / "connections.txt").write_text(
-        "# slack after buffering, slack as mapped, route from the driving port bit through "
-        "every feed-through unit to the receiving port bit\n" + "\n".join(lines) + "\n")
-    failing = [row for row in results if row[0] < 0]
-    bounded = sum(1 for row in results if row[3])
-    print(f"synth: timing between units: {len(direct)} port-bit connections, "
-          f"{unconstrained} with no constrained path at one end, "
-          f"{len(results) - len(direct)} chained paths through feed-throughs "
-          f"({bounded} bounded), worst slack {results[0][0]:.1f} ps after buffering, "
-          f"{len(failing)} failing")
-    print("synth: timing between units: each slack adds the port slacks along the path "
-          f"and takes back {share:.0f} ps of port budget per connection; top-level glue and "
-          "wires are not timed")
-
-    # List the feed-throughs of each instance and the chained paths through them
-    passing = {}
-    for buffered, mapped, route, bounded in results:
-        for hop in route[1:-1]:
-            name = hop.split(" (", 1)[0]
-            count, worst = passing.get(name, (0, buffered))
-            passing[name] = (count + 1, min(worst, buffered))
-    print("synth: timing between units: outputs combinational from inputs by instance")
-    for name, cell in top["cells"].items():
-        path = timed(cell["type"])
-        if path is None:
-            continue
-        fed = len(slacks[path]["buffered"][2])
-        count, worst = passing.get(name, (0, None))
-        if fed or count:
-            print(f"  {name:34} {fed:6} outputs, {count:8} chained paths"
-                  + (f", worst slack {worst:.1f} ps" if count else ""))
-
-    shown = set()
-    for buffered, mapped, route, bounded in results:
-        key = INDEX.sub("[*]", "  ->  ".join(route))
-        if key in shown:
-            continue
-        shown.add(key)
-        print(f"  {buffered:9.1f}  {'  ->  '.join(route)}{'  (bound)' if bounded else ''}")
-        if len(shown) == 10:
-            break
-    return 1 if failing else 0
+    print(f"synth: block setup at the slow corner: worst slack {setup['wns']} ps, "
+          f"total negative slack {setup['tns']} ps, {setup['failing']} failing endpoints")
+    print(f"synth: block setup through a unit boundary: worst slack {setup['cross_wns']} ps, "
+          f"{setup['cross_failing']} failing endpoints")
+    print(f"synth: block setup from one unit into another: worst slack "
+          f"{setup['between_wns']} ps, {setup['between_failing']} failing endpoints")
+    print(f"synth: block hold at the fast corner: worst slack {hold['whs']} ps, "
+          f"{hold['failing']} failing endpoints, through a unit boundary {hold['cross_whs']} ps "
+          f"with {hold['cross_failing']} failing")
+    titles = {"setup_summary": "worst setup paths",
+              "cross_summary": "worst setup paths through a unit boundary",
+              "between_summary": "worst setup paths from one unit into another",
+              "hold_summary": "worst hold paths",
+              "cross_hold_summary": "worst hold paths through a unit boundary"}
+    for name, title in titles.items():
+        print(f"synth: block {title}, bus bits and generate indices folded "
+              f"(slack in ps, start, end)")
+        for start, end, slack in distinct(views[name])[:args.paths]:
+            print(f"  {slack:9.1f}  {start}  ->  {end}")
+    if float(setup["wns"]) < 0 or float(hold["whs"]) < 0 or \
+            int(setup["failing"]) > 0 or int(hold["failing"]) > 0:
+        print("synth: FAILED, the block has negative slack", flush=True)
+        return 1
+    return 0
 
 
 if __name__ == "__main__":

@@ -29,3 +29,6 @@ repair_design -pre_placement -verbose
 
 set prefix repaired
 source $::env(SZP_ROOT)/syn/szp_report.tcl
+
+# Keep the buffered netlist for the block timing
+write_verilog $out/repaired.v

@@ -50,24 +50,6 @@ if {$::env(SZP_UNIT) eq ""} {
 }
 
 if {$::env(SZP_UNIT) ne ""} {
-  # Report the worst slack of every port bit, for the timing between units
-  set report [open $out/${prefix}_ports.txt w]
-  foreach port [concat [all_inputs] [all_outputs]] {
-    set name [get_full_name $port]
-    if {$name eq "clk" || $name eq "rst"} {
-      continue
-    }
-    # An input that drives nothing has no slack of its own
-    set direction [get_property $port direction]
-    set slack [get_property $port slack_max]
-    set net [get_nets -quiet [get_full_name $port]]
-    if {$direction eq "input" && ($net eq "" || [llength [get_pins -quiet -of_objects $net]] == 0)} {
-      set slack none
-    }
-    puts $report "$direction $name $slack"
-  }
-  close $report
-
   # Report the worst slack of each macro pin kind
   set kinds [dict create]
   foreach instance [get_cells *] {

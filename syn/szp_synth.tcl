@@ -56,8 +56,10 @@ proc rename_module {old new} {
   chtype -map $old $new
 }
 
-# Keep one unit below its own module name, dropping the rest of the design
-proc keep_unit {out top unit} {
+# Keep one unit and drop the rest of the design
+# A unit run keeps the module name. A split build keeps the instance module
+# name instead, because the top-level glue refers to each unit by it.
+proc keep_unit {out top unit {naming base}} {
   set picked {}
   foreach entry [lsort -index 3 [instance_modules $out $top]] {
     lassign $entry name base path
@@ -69,48 +71,81 @@ proc keep_unit {out top unit} {
   if {$picked eq ""} {
     error "no module or instance $unit below $top"
   }
-  lassign $picked name base path
+  lassign $picked name base path word_name
   puts "synth: unit $base, instance $top.$path"
-  rename_module $name $base
-  hierarchy -top $base
+  set kept [expr {$naming eq "base" ? $base : $word_name}]
+  rename_module $name $kept
+  hierarchy -top $kept
   foreach entry [instance_modules $out $top] {
     rename_module [lindex $entry 0] [lindex $entry 3]
   }
-  return $base
+  return $kept
+}
+
+# Find the top-level unit instances
+proc top_units {out top} {
+  set entries [instance_modules $out $top]
+  set units {}
+  foreach entry $entries {
+    set path [lindex $entry 2]
+    set nested 0
+    foreach other $entries {
+      if {[string first "[lindex $other 2]." $path] == 0} {
+        set nested 1
+        break
+      }
+    }
+    if {!$nested} {
+      lappend units $entry
+    }
+  }
+  return $units
 }
 
 if {$::env(SZP_SPLIT) ne ""} {
-  # Record how the top connects its units, for the timing between units
-  select $top
-  write_json -selected $out/top.json
-  select -clear
+  set split $::env(SZP_SPLIT)
+  set units [top_units $out $top]
+  design -save elaborated
+
+  # List the top-level units
+  set handle [open $split/units.txt w]
+  foreach entry $units {
+    lassign $entry name base path word_name
+    puts $handle "$path $word_name $base"
+  }
+  close $handle
 
   # Write each unit on its own, so that each is synthesized in its own process
-  design -save elaborated
-  foreach {path file} $::env(SZP_SPLIT) {
+  foreach entry $units {
+    lassign $entry name base path word_name
     design -load elaborated
-    set base [keep_unit $out $top $path]
-    write_rtlil $file
-    set handle [open $file.module w]
-    puts $handle $base
+    set kept [keep_unit $out $top $path instance]
+    write_rtlil $split/$word_name.il
+    set handle [open $split/$word_name.il.module w]
+    puts $handle "$kept $base"
     close $handle
   }
-  exit
+
+  # Keep the top-level glue with every unit as a black box
+  design -load elaborated
+  foreach entry $units {
+    lassign $entry name base path word_name
+    rename_module $name $word_name
+    blackbox $word_name
+  }
+  hierarchy -top $top
+  puts "synth: top-level glue of $top with [llength $units] units as black boxes"
+  set out $::env(SZP_GLUE)
+  set design $top
 } elseif {$::env(SZP_RTLIL) ne ""} {
   # Flatten the split unit
   set handle [open $::env(SZP_RTLIL).module]
-  set base [string trim [read $handle]]
+  lassign [string trim [read $handle]] design base
   close $handle
   puts "synth: unit $base, split from the elaborated build"
-  hierarchy -top $base
+  hierarchy -top $design
   flatten
-  set design $base
 } elseif {$unit ne ""} {
-  # Record how the top connects its units, for the timing between units
-  select $top
-  write_json -selected $out/top.json
-  select -clear
-
   # Flatten the unit below its own module name
   set design [keep_unit $out $top $unit]
   flatten
