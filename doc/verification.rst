@@ -452,27 +452,62 @@ Synthesis and layout
 --------------------
 
 ``make synth`` elaborates each build once in Yosys, writes every top-level
-unit to its own file and synthesizes and times each unit in its own process
-with a memory cap, at full size with the RAM macro view and the ASAP7 slow
-corner. Each unit is timed at 2,560 ps with every port given a quarter of the
-period, as mapped and after OpenROAD's buffering before placement. It prints
-cells, macros and area per unit, the worst slack and failing endpoints, the
-worst slack of each kind of macro pin, and the timing between units.
-``make ram-tables`` lists every table with its depth, width, ports, macro and
-tile count (the RAMs section of the design description).
+unit to its own file and synthesizes and times each unit in its own process,
+at full size with the RAM macro view and the ASAP7 slow corner. Each unit is
+timed at 2,560 ps with every port given a quarter of the period, as mapped and
+after OpenROAD's buffering before placement (``buffer_ports`` and
+``repair_design -pre_placement``). It prints cells, macros and area per unit,
+the worst slack and failing endpoints, and the worst slack of each kind of
+macro pin. ``make ram-tables`` lists every table with its depth, width, ports,
+macro and tile count (the RAMs section of the design description).
 
-The check between units adds, for every connection, the driving output's slack
-from registers and macros to the receiving input's slack to registers and
-macros, less 1,280 ps of port budget. An output that is combinational from
-inputs of its unit is traced back through top-level glue and further
-feed-throughs to the registers or top-level input where its path starts. The
-worst chain from each start to each end is reported with its route and the sum
-of its port slacks less 1,280 ps per connection, and a chain that cannot be
-resolved fails the check. An input-to-output slack is exact for the inputs met
-in the 64 worst paths to an output and is conservatively taken as the slack of
-the 64th path for any further input, and top-level glue and wires are not
-timed. ``make synth-units-small SYNTH_FLAGS=--report-only`` times the netlists
-of an earlier run again without Yosys.
+The same elaboration maps the top-level glue of ``szp_gate`` with every unit
+kept as a black box under its instance module name (for example
+``szp_framer__g_session_0_u_order_framer``), and each unit run writes its
+buffered netlist under that name. OpenSTA then reads every buffered unit
+netlist with the glue netlist, links them at ``szp_gate`` and times the whole
+block against ``syn/szp_gate.sdc``. Setup is checked with the slow-corner cell
+libraries and hold with the fast-corner ones, and the macros have a single
+Liberty view that serves both corners. A path between units is timed from
+register to register through the glue, so the unit runs' port budgets play no
+part in it. The glue is timed as mapped, because buffering runs only inside the
+unit runs, and no wire is modeled anywhere before placement.
+
+The block run reports three sets of paths, each with its worst slack, its
+failing endpoints and its worst paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Paths
+     - Checks
+   * - Block
+     - every timed path of ``szp_gate``
+     - setup and hold
+   * - Through a unit boundary
+     - paths through a data pin of a unit instance (every pin except ``clk``
+       and ``rst``)
+     - setup and hold
+   * - Between units
+     - paths that leave a unit through an output pin and then enter a unit
+       through an input pin
+     - setup
+
+The target fails when a unit or the block has negative slack, when a unit
+netlist is missing, when the link leaves a module undefined, or when a report
+holds no figure or no path. The block's reports and logs are in the ``block``
+folder of the run. ``SYNTH_FLAGS=--keep-done`` keeps the elaboration and the
+units that an earlier run of the same tree finished, and
+``SYNTH_FLAGS=--block-only`` times the block again from an earlier run's
+netlists without Yosys.
+
+``make synth-large`` runs the large build the same way, with the four
+sessions' framers and egress units synthesized one instance each (28 units).
+It synthesizes ``SYNTH_PARALLEL`` units at a time (two by default), each in its
+own process with its log beside the unit's folder, and then times the block.
+You should start it with ``nohup`` because it takes many hours, and it is not
+part of CI.
 
 The layout flow runs unit by unit, because the whole block maps to about
 975,000 cells in the small build. A layout run here may take up to 40,000
