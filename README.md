@@ -61,9 +61,10 @@ ASAP7 platform (`FLOW_HOME`), and `make model` needs Debian's `rumur`.
 
 ## Results
 
-Measured on the RTL of commit e264809 on a shared 8-core machine. How each
-figure was taken, and what was not run, is in the verification guide (Results
-of this tree). Release 1.0 waits for the layout of the units of known issue 5.
+Measured on a shared 8-core machine, on this tree unless the row names an
+earlier one. How each figure was taken, and what was not run, is in the
+verification guide (Results of this tree). No release is named yet, because
+the layouts and figures of known issues 2 to 6 are still open.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -78,20 +79,21 @@ of this tree). Release 1.0 waits for the layout of the units of known issue 5.
 | Mutants | every row killed or waived | 38 of 40 killed (21 in control logic), M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
 | Lint and elaboration, both builds | clean | clean | `make lint`, `make elab` |
 | CI run | under 120 minutes, aim 30 | Passed in 1,033 s on eight cores; two cores known issue 19 | `bash .ci/run` |
-| Clock, small build, per unit and between units | no negative slack at 2,560 ps | All 16 unit instances meet, worst `szp_exposure` +100.9 ps; 13,237 connections between units with 8,306 feed-through chains traced, worst +191.7 ps, none failing | `make synth-units-small` |
-| Clock, large build, per unit | no negative slack at 2,560 ps | `szp_kill` +341.6 ps, `szp_config` +678.2 ps; `szp_lookup` +76.1 ps and `szp_order_table` -85.1 ps on earlier trees (known issue 2) | `make synth-unit-large UNIT=<unit>` |
-| Layout per unit | routed, no DRC, no negative slack at WC and BC | `szp_framer`, `szp_decision`, `szp_issue` and `szp_rate` pass (hold at BC +21.9, +16.9, +16.3, +27.1 ps); others known issues 5, 6 | `make pnr` |
-| Gate-level netlists | leave reset known, pass top-level tests | framer, decision, issue, rate, egress, configuration and kill sweep pass `accept_basic` and `kill_account` | `make gate-sim`, `make gate-test` |
+| Clock, small build, whole block in one OpenSTA run | no negative slack at 2,560 ps | -18.7 ps, 2 failing endpoints inside `u_exec` (`u_order_table` -55.3 ps as a unit); paths between units +250.7 ps; hold +9.4 ps. Tree before the exposure read ahead (known issue 2) | `make synth-units-small` |
+| Clock, large build, per unit | no negative slack at 2,560 ps | `szp_order_table` +141.8 ps (tree before the exposure read ahead), `szp_kill` +209.8 ps with 233,106 cells (was 1,154,219), `szp_config` +678.2 ps, `szp_lookup` +76.1 ps on earlier trees; `szp_exposure` not timed on this tree | `make synth-unit-large UNIT=<unit>` |
+| Exposure ledger read address, small build | 570 ps at the tiles | 2,228.8 ps (enable), read a cycle ahead | `make synth-unit-small UNIT=szp_exposure` |
+| Layout per unit | routed, no DRC, no negative slack at WC and BC | `szp_framer`, `szp_decision`, `szp_issue`, `szp_rate` and `szp_egress` pass (hold at BC +21.9, +16.9, +16.3, +27.1, +20.8 ps); others known issues 5, 6 | `make pnr` |
+| Gate-level netlists | leave reset known, pass top-level tests | framer, decision, issue, rate, egress, configuration and kill sweep pass `accept_basic` and `kill_account`; configuration repeated on this tree | `make gate-sim`, `make gate-test` |
 
 ## Known issues
 
 1. `mass_cancel_single` and its large form miss 6,000 cycles, because 1,000 six-beat gate cancels on one `m_ord` need 6,000 cycles by themselves.
-2. The large order table is not timed on this RTL, because one run takes about 2.5 hours. An earlier tree missed 85.1 ps in the since-registered exchange.
-3. Read address margins are missed by the large exposure ledger, lookup and order table, because these readers still form the address in the read cycle.
-4. The `s_exe` hold path into the framers, top-level glue and the wires between units are not timed, because no whole-block run was made.
-5. Layout of the egress, configuration and kill sweep units has not been run, because each run takes one to two hours on the shared machine.
-6. The audit and static units exceed the 40,000-cell layout limit, and the lookup, order table, exposure and execution lane have no layout size.
-7. The gate-level runs of the configuration unit and kill sweep predate their last RTL changes, because each gate-level build takes 11 to 24 minutes.
+2. Small-build block timing misses by 18.7 ps in `u_exec` and 55.3 ps in `u_order_table`, because the unit paths found by the new block run are not yet fixed.
+3. Read address margins of the large lookup and order table are missed, and the large exposure ledger is not timed since its read ahead, because those runs were not finished.
+4. The large build has no whole-block OpenSTA run, because `make synth-large` takes many hours.
+5. The configuration layout failed detailed placement on 6 cells, and the kill sweep maps to 40,167 cells, over the 40,000-cell layout limit.
+6. Audit and static layouts were not run, and the execution lane maps to 100,595 cells even at 512 handles, over the layout limit.
+7. The kill sweep's gate-level runs predate its last RTL change, because each gate-level build takes 11 to 24 minutes.
 8. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
 9. Epoch reads are proven to 26 cycles, short of the 36 that a read after a second commit needs, because deeper runs did not finish.
 10. The bounds behind the `CAPACITY_POSITIONS` and `CAPACITY_COID` free outcomes are argued and not proven, so their checks are weak under busy traffic.
@@ -101,13 +103,12 @@ of this tree). Release 1.0 waits for the layout of the units of known issue 5.
 14. After a gate cancel dropped at L, `s_ord` stalls are checked to a bound, because the specification gives that block read only by its bound.
 15. The `s_exe` hold check counts a gate cancel dropped at L only up to its ruling record's slot, because such a gate cancel shows no slot.
 16. The scoreboard's idle `m_aud` window and its handling of stalls pending at a reset are testbench margins, not figures of the specification.
-17. `s_ref` stalls are not judged, and the epoch limit check skips instrument limits while an instrument command leaves the index uncertain.
+17. `s_ref` stalls are judged, but no test reached two waiting reference updates, so the hold of `s_ref` itself is untested.
 18. The reset and register refusal tests have no large-build form, because each large test spends about 21 CPU seconds clearing handles.
-19. Two-core CI was last measured at 5,318 s on an earlier tree, over the 30-minute aim, because the large-build tests simulate slowly.
+19. Two-core CI was last measured at 5,533 s on an earlier tree, over the 30-minute aim, because the large-build tests simulate slowly.
 20. A venue that refuses forever gets one gate cancel per refusal, because a limit would leave a live order under a kill without a cancel.
 21. A `COMMIT` write while 16 commit records wait is answered SLVERR, because the commit queue holds 16.
 22. Only accepted gate cancels are audited, because a gate cancel dropped at L leaves no output.
 23. Kill releases are refused while a sweep is pending or running, so that a release never lets a new order into a sweep.
 24. An execution-lane audit record carries the epoch in force at its L, because the slot carries no epoch for reports.
 25. A RAM wrapper's staged write can land once at the first edge of reset, because its enable resets from that edge. Tables are cleared afterwards.
-26. Six register corner cases are not defined by the specification and are not tested (listed in the verification guide).
