@@ -73,12 +73,12 @@ the layouts and figures of known issues 2 to 6 are still open.
 | First record governed by a commit | completes at Tc+8 | Tc+8, also for a commit in a record's fourth beat | `make test` |
 | Mass cancel of 1,000 orders | within 6,000 cycles | Tk+1,675 over four sessions, Tk+6,061 and Tk+6,175 on one (known issue 1) | `make test` |
 | Open orders, large build | 65,536 | 65,536 (`table_capacity`) | `make test` |
-| Tests | every expect-pass test passes | 246 of 248, the other 2 known issue 1; 21 of 21 long tests | `make test`, `make test-long` |
+| Tests | every expect-pass test passes | 253 of 255, the other 2 known issue 1; long tests not rerun on this tree | `make test`, `make test-long` |
 | Proofs | every proof passes | 15 of 15; whole forwarding window at a 16-bit ledger, epoch reads to 26 cycles (known issues 8, 9) | `make formal`, `make formal-long` |
 | RTL coverage | 90 % of lines and branches, every cover point | 98.6 % and 98.6 % (large), 98.7 % and 98.6 % (small), no exclusion, 58 of 58 points | `make coverage` |
-| Mutants | every row killed or waived | 38 of 40 killed (21 in control logic), M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
+| Mutants | every row killed or waived | 38 of 40 killed, M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
 | Lint and elaboration, both builds | clean | clean | `make lint`, `make elab` |
-| CI run | under 120 minutes, aim 30 | Passed in 1,033 s on eight cores; two cores known issue 19 | `bash .ci/run` |
+| CI run | under 120 minutes, aim 30 | Passed in 1,420 s on eight cores on commit 18819b3; two cores known issue 19 | `bash .ci/run` |
 | Clock, small build, whole block in one OpenSTA run | no negative slack at 2,560 ps | -18.7 ps, 2 failing endpoints inside `u_exec` (`u_order_table` -55.3 ps as a unit); paths between units +250.7 ps; hold +9.4 ps. Tree before the exposure read ahead (known issue 2) | `make synth-units-small` |
 | Clock, large build, per unit | no negative slack at 2,560 ps | `szp_order_table` +141.8 ps (tree before the exposure read ahead), `szp_kill` +209.8 ps with 233,106 cells (was 1,154,219), `szp_config` +678.2 ps, `szp_lookup` +76.1 ps on earlier trees; `szp_exposure` not timed on this tree | `make synth-unit-large UNIT=<unit>` |
 | Exposure ledger read address, small build | 570 ps at the tiles | 2,228.8 ps (enable), read a cycle ahead | `make synth-unit-small UNIT=szp_exposure` |
