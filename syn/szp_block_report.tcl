@@ -28,6 +28,40 @@ proc unit_pins {direction} {
   return $pins
 }
 
+# Collect the timing endpoints inside the units
+# A path from one unit into another is selected by where it ends, because a
+# wire from one unit straight into the next crosses both boundary pins in one
+# timing arc, and two -through lists never match both on the same arc.
+proc unit_endpoints {} {
+  set instances [dict create]
+  foreach cell [get_cells *] {
+    if {[lsearch -exact $::env(SZP_UNIT_MODULES) [get_property $cell ref_name]] >= 0} {
+      dict set instances [get_full_name $cell] 1
+    }
+  }
+  set endpoints {}
+  foreach pin [all_registers -data_pins] {
+    if {[dict exists $instances [lindex [split [get_full_name $pin] /] 0]]} {
+      lappend endpoints $pin
+    }
+  }
+  set macros 0
+  foreach cell [get_cells -hierarchical *] {
+    if {![string match fake* [get_property $cell ref_name]]} {
+      continue
+    }
+    if {![dict exists $instances [lindex [split [get_full_name $cell] /] 0]]} {
+      continue
+    }
+    incr macros
+    foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+      lappend endpoints $pin
+    }
+  }
+  puts "block: [llength $endpoints] endpoint pins inside the units, $macros macros"
+  return $endpoints
+}
+
 proc count_failing {delay args} {
   set paths [find_timing_paths {*}$args -path_delay $delay -slack_max -0.001 \
     -group_path_count 1000000 -endpoint_path_count 1]
@@ -75,15 +109,19 @@ proc block_report {delay out check} {
   puts $report "cross_$short [worst_slack $delay -through $boundary]"
   puts $report "cross_failing [count_failing $delay -through $boundary]"
 
-  # Report the paths that leave one unit and enter another
+  # Report the paths that leave one unit and end inside a unit
   if {$delay eq "max"} {
-    report_checks -through $unit_outputs -through $unit_inputs -path_delay $delay \
+    set endpoints [unit_endpoints]
+    if {[llength $endpoints] == 0} {
+      error "no register or macro pins found inside the units"
+    }
+    report_checks -through $unit_outputs -to $endpoints -path_delay $delay \
       -group_path_count 400 -endpoint_path_count 1 -format summary > $out/between_summary.txt
-    report_checks -through $unit_outputs -through $unit_inputs -path_delay $delay \
+    report_checks -through $unit_outputs -to $endpoints -path_delay $delay \
       -group_path_count 5 -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 \
       > $out/between_paths.txt
-    puts $report "between_wns [worst_slack $delay -through $unit_outputs -through $unit_inputs]"
-    puts $report "between_failing [count_failing $delay -through $unit_outputs -through $unit_inputs]"
+    puts $report "between_wns [worst_slack $delay -through $unit_outputs -to $endpoints]"
+    puts $report "between_failing [count_failing $delay -through $unit_outputs -to $endpoints]"
   }
   close $report
 }
