@@ -346,6 +346,25 @@ the exposure unit's stage-8 sums. ``order_write`` into ``szp_exec`` has
 runs from the same slot's product in ``exec_fwd`` through the stage-7 subtract
 into the stage-8 reservation registers. No placement has been run.
 
+On this tree ``make synth-unit-small UNIT=szp_exec`` maps the lane to 95,797
+cells with +105.5 ps after buffering. Its worst path runs from the stage-6
+partial products of the near request through their sum into the stage-7
+register, and the other paths inside the lane keep at least 288.6 ps. A
+path inside the lane has the same slack in the block timing as in the unit
+run, because both time the same buffered netlist with an ideal clock and no
+wires. A path that crosses into the lane does not, because ``order_write``
+leaves the order table about 1,000 ps into the cycle (from the free list's
+head for a new order) and not at the quarter period that the unit run
+assumes. The lane's netlist was timed in one OpenSTA run with the glue, the
+order table's netlist from its own unit run and the issue, decision, framer,
+egress, rate and static netlists of a ``make synth-units-small`` run. Every
+path into the lane had at least +671.1 ps, from the free list's head through
+``order_write`` into the stage-10 write bit, and every path from the lane into
+the order table at least +714.6 ps. The exposure, lookup, configuration, kill
+and audit netlists were not in that run, so the lane's outputs to them
+(``exec_delta``, ``anomaly``, ``recancel`` and the free signals) were timed
+only against the unit run's port budget.
+
 Exposure
 --------
 

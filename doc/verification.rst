@@ -587,9 +587,18 @@ failing endpoints and its worst paths.
        and ``rst``)
      - setup and hold
    * - Between units
-     - paths that leave a unit through an output pin and then enter a unit
-       through an input pin
+     - paths that leave a unit through an output pin and end at a register
+       or macro pin inside a unit
      - setup
+
+The set between units is selected by its endpoints. A wire from one unit
+straight into another is a single timing arc across both boundary pins, and
+OpenSTA never matches two ``-through`` lists on the same arc. A selection
+through an output pin and then an input pin would keep only the paths that
+pass a glue cell, such as the readback merge, and miss every direct
+connection. Block figures between units from runs before this selection
+(+250.7 ps on the tree before the exposure read ahead) cover the glue paths
+alone.
 
 The target fails when a unit or the block has negative slack, when a unit
 netlist is missing, when the link leaves a module undefined, or when a report
