@@ -347,10 +347,9 @@ runs from the same slot's product in ``exec_fwd`` through the stage-7 subtract
 into the stage-8 reservation registers. No placement has been run.
 
 On this tree ``make synth-unit-small UNIT=szp_exec`` maps the lane to 95,797
-cells with +105.5 ps after buffering. Its worst path runs from the stage-6
+cells with +105.5 ps after buffering. Its worst paths run from the stage-6
 partial products of the near request through their sum into the stage-7
-register, and the other paths inside the lane keep at least 288.6 ps. A
-path inside the lane has the same slack in the block timing as in the unit
+register. A path inside the lane has the same slack in the block timing as in the unit
 run, because both time the same buffered netlist with an ideal clock and no
 wires. A path that crosses into the lane does not, because ``order_write``
 leaves the order table about 1,000 ps into the cycle (from the free list's
