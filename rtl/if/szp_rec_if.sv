@@ -13,6 +13,10 @@ interface szp_rec_if #(
   logic [STAMP_W-1:0] launch;
   logic [EPOCH_W-1:0] epoch;
 
-  modport framer(output valid, output rec, output reason, output launch, output epoch);
-  modport issue(input valid, input rec, input reason, input launch, input epoch);
+  // The last beat of the record held in rec can be taken in this cycle
+  logic ahead;
+
+  modport framer(output valid, output rec, output reason, output launch, output epoch,
+                 output ahead);
+  modport issue(input valid, input rec, input reason, input launch, input epoch, input ahead);
 endinterface

@@ -99,6 +99,15 @@ module szp_framer
     end
   end
 
+  // Flag a record that waits for its last beat
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out.ahead <= 1'b0;
+    end else if (accept) begin
+      out.ahead <= !discard && !complete && beat == LAST_BEAT - 1'b1;
+    end
+  end
+
   // Track spacing since the last tlast and the first beat
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -33,6 +33,8 @@ module szp_issue
   logic       [NUM_SESSIONS-1:0][RECORD_W-1:0] exe_in_rec;
   reason_e    [NUM_SESSIONS-1:0]               exe_in_reason;
   logic       [NUM_SESSIONS-1:0][ STAMP_W-1:0] exe_in_launch;
+  logic       [NUM_SESSIONS-1:0]               ord_in_ahead;
+  logic       [NUM_SESSIONS-1:0]               exe_in_ahead;
 
   // Records waiting for their slot
   logic       [NUM_SESSIONS-1:0]               ord_wait_valid;
@@ -71,6 +73,8 @@ module szp_issue
     assign exe_in_rec[session]    = exe_rec[session].rec;
     assign exe_in_reason[session] = exe_rec[session].reason;
     assign exe_in_launch[session] = exe_rec[session].launch;
+    assign ord_in_ahead[session]  = ord_rec[session].ahead;
+    assign exe_in_ahead[session]  = exe_rec[session].ahead;
   end
 
   // Hold records that arrive outside their slot
@@ -164,6 +168,59 @@ module szp_issue
       slot.exe_reason = exe_in_reason[slot_session];
       slot.exe_launch = exe_in_launch[slot_session];
     end
+  end
+
+  // Preview the next slot from the waiting records and the framers
+  logic [SLOT_W-1:0] next_session;
+  logic ord_next_held;
+  logic exe_next_held;
+
+  assign next_session = (slot_session == LAST_SESSION) ? '0 : slot_session + 1'b1;
+
+  // A record completed outside its slot is certain to be issued in it. A framer that waits for
+  // a last beat may complete a record in time for the next slot, so that record is shown too.
+  assign ord_next_held = ord_wait_valid[next_session]
+      || ord_in_valid[next_session] && next_session != slot_session;
+  assign exe_next_held = exe_wait_valid[next_session]
+      || exe_in_valid[next_session] && next_session != slot_session;
+
+  always_comb begin
+    // Only the keys of the records are previewed
+    /* verilator lint_off UNUSEDSIGNAL */
+    order_rec_t ord_next;
+    exec_rec_t exe_next;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (ord_wait_valid[next_session]) begin
+      ord_next = order_rec_t'(ord_wait_rec[next_session]);
+      slot.ahead_ord_valid = ord_wait_reason[next_session] == REASON_NONE;
+    end else begin
+      ord_next = order_rec_t'(ord_in_rec[next_session]);
+      slot.ahead_ord_valid = ord_next_held ? ord_in_reason[next_session] == REASON_NONE
+          : ord_in_ahead[next_session];
+    end
+
+    if (exe_wait_valid[next_session]) begin
+      exe_next = exec_rec_t'(exe_wait_rec[next_session]);
+      slot.ahead_exe_valid = exe_wait_reason[next_session] == REASON_NONE;
+    end else begin
+      exe_next = exec_rec_t'(exe_in_rec[next_session]);
+      slot.ahead_exe_valid = exe_next_held ? exe_in_reason[next_session] == REASON_NONE
+          : exe_in_ahead[next_session];
+    end
+
+    slot.ahead_session = SESSION_W'(next_session);
+    slot.ahead_ord_coid = ord_next.coid;
+    slot.ahead_ord_account = ord_next.account;
+    slot.ahead_ord_instrument = ord_next.instrument;
+    slot.ahead_exe_account = exe_next.account;
+    slot.ahead_exe_instrument = exe_next.instrument;
+
+    // A readback can take any slot without a held order
+    slot.ahead_rb_valid = !ord_next_held;
+    slot.ahead_rb_table = readback.req_table;
+    slot.ahead_rb_account = readback.req_index[ACCOUNT_FIELD_W-1:0];
+    slot.ahead_rb_key = readback.req_key;
   end
 
   // Place readback requests in slots with no order

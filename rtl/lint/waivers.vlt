@@ -19,6 +19,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_slot_if.sv" -match "*'exe_launch'
 // The reference framer stamps an epoch that reference prices do not use, and
 // limit indices are 16 bits wide while the largest table needs 15
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_rec_if.sv" -match "*'epoch'*"
+
+// Only order and execution records are looked up, so nothing reads ahead of a
+// reference record
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_rec_if.sv" -match "*'ahead'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_limit_read_if.sv" -match "*'rd_index'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/szp_limit_read_if.sv" -match "*'ahead_index'*"
 

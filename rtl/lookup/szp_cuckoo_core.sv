@@ -32,6 +32,14 @@ module szp_cuckoo_core
     // Value each lane expects to find, given at S+1
     input logic [LANES-1:0][VALUE_W-1:0] lane_expect,
 
+    // Keys that may look up in the next cycle. The slot RAMs read a cycle ahead, so a lane looks
+    // up its slot key only after ahead_valid, and its other key only while other_granted.
+    input logic [LANES-1:0] ahead_valid,
+    input logic [LANES-1:0][KEY_W-1:0] ahead_key,
+    input logic [LANES-1:0] ahead_other,
+    input logic [LANES-1:0][KEY_W-1:0] ahead_other_key,
+    output logic [LANES-1:0] other_granted,
+
     // Lookup snapshots at S+2
     output logic [LANES-1:0] result_valid,
     output logic [LANES-1:0] result_hit,
@@ -99,6 +107,7 @@ module szp_cuckoo_core
   logic [CAM_DEPTH-1:0][ROW_W-1:0] cam_row;
 
   // Chain state
+  logic chain_reading;
   logic chain_decide;
   logic [SIDX_W-1:0] chain_sidx;
   logic [SIDX_W-1:0] chain_pointer;
@@ -134,8 +143,9 @@ module szp_cuckoo_core
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     if (LANES == 1) begin : g_one
       szp_ram_1r1w #(
-          .DEPTH(ROWS),
-          .WIDTH(ENTRY_W)
+          .DEPTH     (ROWS),
+          .WIDTH     (ENTRY_W),
+          .READ_AHEAD(1'b1)
       ) u_ram (
           .clk    (clk),
           .rst    (rst),
@@ -148,8 +158,9 @@ module szp_cuckoo_core
       );
     end else begin : g_two
       szp_ram_2r1w #(
-          .DEPTH(ROWS),
-          .WIDTH(ENTRY_W)
+          .DEPTH     (ROWS),
+          .WIDTH     (ENTRY_W),
+          .READ_AHEAD(1'b1)
       ) u_ram (
           .clk      (clk),
           .rst      (rst),
@@ -191,32 +202,54 @@ module szp_cuckoo_core
     free_lane = '0;
     free_lane_found = 1'b0;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (!lane_valid[lane]) begin
+      if (!ahead_valid[lane] && !ahead_other[lane]) begin
         free_lane = ($clog2(LANES + 1))'(lane);
         free_lane_found = 1'b1;
       end
     end
 
-    chain_start = !chain_decide && !move_valid && chain_enable && chain_start_allow && !init_valid
-        && (|chain_candidates) && free_lane_found;
+    chain_start = !chain_reading && !chain_decide && !move_valid && chain_enable
+        && chain_start_allow && !init_valid && (|chain_candidates) && free_lane_found;
   end
 
-  // Drive read ports. The rows of both keys are hashed before the choice, so that the slot's
-  // valid bits do not pass through the hash.
+  // Present the reads of the next cycle: the slot key first, then the other key, then the
+  // chain. The rows of every key are hashed before the choice, so that the valid bits do not
+  // pass through the hash.
   logic [LANES-1:0][KEY_W-1:0] look_key;
-  logic [LANES-1:0][WAYS-1:0][ROW_W-1:0] lane_rows;
+  logic [LANES-1:0][WAYS-1:0][ROW_W-1:0] ahead_rows;
+  logic [LANES-1:0][WAYS-1:0][ROW_W-1:0] ahead_other_rows;
   logic [WAYS-1:0][ROW_W-1:0] pick_rows;
+  logic [LANES-1:0] other_claim;
 
   always_comb begin
     pick_rows = rows_of(stash_key[chain_pick]);
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      look_key[lane]  = lane_take_other[lane] ? lane_other_key[lane] : lane_key[lane];
-      lane_rows[lane] = lane_take_other[lane] ? rows_of(lane_other_key[lane])
-          : rows_of(lane_key[lane]);
+      ahead_rows[lane] = rows_of(ahead_key[lane]);
+      ahead_other_rows[lane] = rows_of(ahead_other_key[lane]);
+      other_claim[lane] = ahead_other[lane] && !ahead_valid[lane];
       for (int unsigned way = 0; way < WAYS; way++) begin
-        read_enable[lane][way] = lane_valid[lane] || (chain_start && 32'(free_lane) == lane);
-        read_row[lane][way] = lane_valid[lane] ? lane_rows[lane][way] : pick_rows[way];
+        read_enable[lane][way] = ahead_valid[lane] || ahead_other[lane]
+            || (chain_start && 32'(free_lane) == lane);
+        read_row[lane][way] = ahead_valid[lane] ? ahead_rows[lane][way]
+            : ahead_other[lane] ? ahead_other_rows[lane][way] : pick_rows[way];
       end
+    end
+  end
+
+  // Rows that the RAMs read in this cycle
+  logic [LANES-1:0][WAYS-1:0][ROW_W-1:0] lane_rows;
+
+  always_ff @(posedge clk) begin
+    if (rst) other_granted <= '0;
+    else other_granted <= other_claim;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned way = 0; way < WAYS; way++) lane_rows[lane][way] <= read_row[lane][way];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      look_key[lane] = lane_take_other[lane] ? lane_other_key[lane] : lane_key[lane];
     end
   end
 
@@ -546,9 +579,11 @@ module szp_cuckoo_core
     end
   end
 
-  // Run the chain
+  // Run the chain. A step picks its stash entry a cycle before the RAMs read its buckets, so a
+  // change to the entry or the buckets in either cycle aborts it, as does a busy location port.
   always_ff @(posedge clk) begin
     if (rst) begin
+      chain_reading <= 1'b0;
       chain_decide <= 1'b0;
       chain_pointer <= '0;
       chain_steps <= '0;
@@ -557,16 +592,20 @@ module szp_cuckoo_core
     end else begin
       lfsr <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
       move_valid <= decide_move;
+      chain_reading <= chain_start;
+      chain_decide <= chain_reading;
 
       if (chain_start) begin
-        chain_decide <= 1'b1;
         chain_sidx <= chain_pick;
         chain_lane <= free_lane;
         chain_rows <= pick_rows;
-        chain_cam <= cam_mask(pick_rows);
         chain_abort <= touches(events, pick_rows, chain_pick);
-      end else begin
-        chain_decide <= 1'b0;
+      end
+
+      if (chain_reading) begin
+        chain_cam <= cam_mask(chain_rows);
+        chain_abort <= chain_abort || touches(events, chain_rows, chain_sidx)
+            || !chain_start_allow;
       end
 
       if (chain_decide) begin
@@ -598,9 +637,9 @@ module szp_cuckoo_core
   assign stash_valid = stash_used;
   assign stash_value = stash_data;
   assign stash_keys = stash_key;
-  assign chain_idle = !chain_decide && !move_valid;
-  assign chain_read = chain_start;
-  assign chain_read_sidx = chain_pick;
+  assign chain_idle = !chain_reading && !chain_decide && !move_valid;
+  assign chain_read = chain_reading && chain_start_allow;
+  assign chain_read_sidx = chain_sidx;
   assign move_value = stash_data[move_sidx];
   assign parked = cam_valid;
 

@@ -42,8 +42,11 @@ module szp_lookup
   logic readback_look;
   logic [ACCOUNT_FIELD_W+INSTRUMENT_ID_W-1:0] order_pair;
 
+  // Gate cancels name their order by handle, so they leave the tables alone. They come from the
+  // kill unit in the slot itself and cannot be read ahead.
   always_comb begin
-    order_look = slot.slot_valid && slot.ord_valid && slot.ord_reason == REASON_NONE && !init_busy;
+    order_look = slot.slot_valid && slot.ord_valid && slot.ord_reason == REASON_NONE && !init_busy
+        && !slot.ord.flags[FLAG_GATE_CANCEL];
     exe_look = slot.slot_valid && slot.exe_valid && slot.exe_reason == REASON_NONE && !init_busy;
     order_new = slot.ord.msg_type == TYPE_NEW;
     order_allocates = slot.ord.msg_type == TYPE_NEW || slot.ord.msg_type == TYPE_REPLACE;
@@ -55,6 +58,11 @@ module szp_lookup
         : {slot.ord.account, slot.ord.instrument};
     if (readback_look) order_allocates = 1'b0;
   end
+
+  // Keys of the next slot
+  logic readback_ahead;
+
+  assign readback_ahead = slot.ahead_rb_valid && slot.ahead_rb_table == 2'd1;
 
   // Instruments
   szp_lookup_instr #(
@@ -68,6 +76,8 @@ module szp_lookup
       .init_busy   (init_busy),
       .look_valid  (order_look),
       .look_key    (slot.ord.instrument),
+      .ahead_valid (slot.ahead_ord_valid),
+      .ahead_key   (slot.ahead_ord_instrument),
       .result_hit  (lookup.ord_instr_hit),
       .result_value(lookup.ord_instr_index),
       .result_value_ahead(lookup.ord_instr_index_ahead),
@@ -94,6 +104,8 @@ module szp_lookup
       .look_valid  (order_look),
       .look_new    (order_new),
       .look_key    ({slot.session, slot.ord.coid}),
+      .ahead_valid (slot.ahead_ord_valid),
+      .ahead_key   ({slot.ahead_session, slot.ahead_ord_coid}),
       .result_hit  (lookup.ord_coid_hit),
       .result_value({lookup.ord_coid_handle, lookup.ord_coid_generation}),
       .verdict     (coid_verdict),
@@ -121,6 +133,11 @@ module szp_lookup
       .look_valid({exe_look, order_look || readback_look}),
       .look_key({{slot.exe.account, slot.exe.instrument}, order_pair}),
       .order_allocates(order_allocates),
+      .ahead_valid({slot.ahead_exe_valid, slot.ahead_ord_valid}),
+      .ahead_key({{slot.ahead_exe_account, slot.ahead_exe_instrument},
+                  {slot.ahead_ord_account, slot.ahead_ord_instrument}}),
+      .ahead_readback(readback_ahead),
+      .ahead_readback_key({slot.ahead_rb_account, slot.ahead_rb_key}),
       .exe_fill(exec_delta.fill),
       .result_hit(ai_hit),
       .result_index(ai_index),

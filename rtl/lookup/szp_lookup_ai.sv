@@ -22,6 +22,12 @@ module szp_lookup_ai
     input logic [1:0][KEY_W-1:0] look_key,
     input logic order_allocates,
 
+    // Keys of the next slot a cycle ahead, with a readback's pair beside the order's
+    input logic [1:0] ahead_valid,
+    input logic [1:0][KEY_W-1:0] ahead_key,
+    input logic ahead_readback,
+    input logic [KEY_W-1:0] ahead_readback_key,
+
     // Fill flag of the execution lane at S+8
     input logic exe_fill,
 
@@ -108,6 +114,7 @@ module szp_lookup_ai
   logic [STASH_DEPTH-1:0] stash_valid_next;
   logic [PARK_DEPTH-1:0] parked_next;
   logic unused_chain_read;
+  logic [1:0] unused_other_granted;
   logic [SIDX_W-1:0] unused_chain_read_sidx;
 
   // Free list
@@ -142,6 +149,11 @@ module szp_lookup_ai
       .lane_take_other  ('0),
       .lane_other_key   ('0),
       .lane_expect      ('0),
+      .ahead_valid      (ahead_valid),
+      .ahead_key        (ahead_key),
+      .ahead_other      ({1'b0, ahead_readback}),
+      .ahead_other_key  ({KEY_W'(0), ahead_readback_key}),
+      .other_granted    (unused_other_granted),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
       .result_expected  (unused_result_expected),

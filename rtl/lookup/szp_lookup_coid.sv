@@ -16,10 +16,12 @@ module szp_lookup_coid
     input logic init_valid,
     input logic [HANDLE_INDEX_W-1:0] init_index,
 
-    // Order lane at S
+    // Order lane at S, and the next slot's key a cycle ahead
     input logic look_valid,
     input logic look_new,
     input logic [KEY_W-1:0] look_key,
+    input logic ahead_valid,
+    input logic [KEY_W-1:0] ahead_key,
 
     // Lookup result at S+3
     output logic result_hit,
@@ -141,6 +143,9 @@ module szp_lookup_coid
   logic retry_push;
   logic retry_issue;
   logic [$clog2(RETRY_DEPTH)-1:0] retry_head;
+  logic [$clog2(RETRY_DEPTH)-1:0] retry_pick;
+  logic retry_ask;
+  logic retry_granted;
   logic [RETRY_LAST:1] retry_stage_valid;
   delete_t [RETRY_LAST:1] retry_stage;
   logic [2:1] retry_overwritten;
@@ -180,6 +185,11 @@ module szp_lookup_coid
       .lane_take_other  (!look_valid),
       .lane_other_key   (retry_entry[retry_head].key),
       .lane_expect      (retry_stage[1].value),
+      .ahead_valid      (ahead_valid),
+      .ahead_key        (ahead_key),
+      .ahead_other      (retry_ask),
+      .ahead_other_key  (retry_entry[retry_pick].key),
+      .other_granted    (retry_granted),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
       .result_expected  (core_result_expected),
@@ -262,16 +272,24 @@ module szp_lookup_coid
       .wr_data(removed_write_data)
   );
 
-  // Share the lookup port with keyed retries in cycles without an order. A retry removes in its
-  // third cycle, so it skips the cycle of a location read, whose removal comes in the same cycle.
+  // Share the lookup port with keyed retries in cycles without an order. A retry asks for the
+  // port a cycle ahead, and an entry that holds the port is not asked for again. A retry removes
+  // in its third cycle, so it skips the cycle of a location read, whose removal comes in the same
+  // cycle, and stays queued.
   always_comb begin
-    retry_head = '0;
+    logic [RETRY_DEPTH-1:0] candidates;
+    candidates = retry_valid;
+    if (retry_granted) candidates[retry_head] = 1'b0;
+    retry_pick = '0;
     for (int slot = RETRY_DEPTH - 1; slot >= 0; slot--) begin
-      if (retry_valid[slot]) retry_head = ($clog2(RETRY_DEPTH))'(slot);
+      if (candidates[slot]) retry_pick = ($clog2(RETRY_DEPTH))'(slot);
     end
-    retry_issue = (|retry_valid) && !look_valid && !delete_request && !init_valid;
+    retry_ask = (|candidates) && !init_valid;
+    retry_issue = retry_granted && !look_valid && !delete_request && !init_valid;
     lane_valid = look_valid || retry_issue;
   end
+
+  always_ff @(posedge clk) retry_head <= retry_pick;
 
   // Whether a retry not yet visible in the table covers a lookup result
   function automatic logic retry_covers(input delete_t found);

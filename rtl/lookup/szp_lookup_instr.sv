@@ -17,9 +17,11 @@ module szp_lookup_instr
     input logic [INIT_W-1:0] init_index,
     input logic init_busy,
 
-    // Order lane at S
+    // Order lane at S, and the next slot's key a cycle ahead
     input logic look_valid,
     input logic [KEY_W-1:0] look_key,
+    input logic ahead_valid,
+    input logic [KEY_W-1:0] ahead_key,
 
     // Lookup result at S+3, and its value a cycle ahead
     output logic result_hit,
@@ -89,7 +91,9 @@ module szp_lookup_instr
   logic [2:1] stage_order;
 
   // Share the read port with commands when no order looks up
-  assign lane_valid = look_valid || state == CMD_LOOKUP;
+  logic command_granted;
+
+  assign lane_valid = look_valid || (state == CMD_LOOKUP && command_granted);
 
   move_event_t unused_move_next;
   logic [STASH_DEPTH-1:0] unused_stash_valid_next;
@@ -112,6 +116,11 @@ module szp_lookup_instr
       .lane_take_other  (!look_valid),
       .lane_other_key   (command_id),
       .lane_expect      ('0),
+      .ahead_valid      (ahead_valid),
+      .ahead_key        (ahead_key),
+      .ahead_other      (state == CMD_LOOKUP),
+      .ahead_other_key  (command_id),
+      .other_granted    (command_granted),
       .result_valid     (core_result_valid),
       .result_hit       (core_result_hit),
       .result_expected  (unused_result_expected),
@@ -240,7 +249,7 @@ module szp_lookup_instr
           end
         end
         CMD_PAUSE: if (chain_idle) state <= CMD_LOOKUP;
-        CMD_LOOKUP: if (!look_valid) state <= CMD_WAIT;
+        CMD_LOOKUP: if (command_granted && !look_valid) state <= CMD_WAIT;
         CMD_WAIT: state <= CMD_DECIDE;
         CMD_DECIDE: begin
           status <= decide_status;

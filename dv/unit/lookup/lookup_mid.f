@@ -27,6 +27,7 @@ rtl/sva/szp_ram_2r1w_checker.sv
 rtl/sva/szp_fifo_checker.sv
 rtl/sva/szp_common_bind.sv
 rtl/sva/szp_cuckoo_core_chk.sv
+rtl/sva/szp_cuckoo_ahead_chk.sv
 rtl/sva/szp_lookup_freelist_chk.sv
 rtl/sva/szp_lookup_coid_chk.sv
 rtl/sva/szp_lookup_coid_location_chk.sv

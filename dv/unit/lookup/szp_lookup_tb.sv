@@ -390,6 +390,18 @@ module szp_lookup_tb
     slot.rb_table = '0;
     slot.rb_index = '0;
     slot.rb_key = '0;
+    slot.ahead_session = '0;
+    slot.ahead_ord_valid = 1'b0;
+    slot.ahead_ord_coid = '0;
+    slot.ahead_ord_account = '0;
+    slot.ahead_ord_instrument = '0;
+    slot.ahead_exe_valid = 1'b0;
+    slot.ahead_exe_account = '0;
+    slot.ahead_exe_instrument = '0;
+    slot.ahead_rb_valid = 1'b0;
+    slot.ahead_rb_table = '0;
+    slot.ahead_rb_account = '0;
+    slot.ahead_rb_key = '0;
     ledger.slot_valid = 1'b0;
     ledger.session = '0;
     ledger.ord_valid = 1'b0;
@@ -614,23 +626,25 @@ module szp_lookup_tb
   task automatic new_slot();
     slot_t s;
     int unsigned session;
+    longint at;
+    at = cycle + 1;
     s = empty_slot();
-    session = cycle % SESSIONS;
-    s.slot_valid = !init_busy;
+    session = at % SESSIONS;
+    s.slot_valid = at >= INIT_CYCLES;
 
     // Give each session one slot in every six, leaving two free
     if (scenario == "load" || scenario == "full_rate" || scenario == "collide") begin
-      session = (cycle % 6) % SESSIONS;
-      s.slot_valid = !init_busy && cycle % 6 < SESSIONS;
+      session = (at % 6) % SESSIONS;
+      s.slot_valid = at >= INIT_CYCLES && at % 6 < SESSIONS;
     end
     s.session = 2'(session);
     if (scenario == "park" && park_phase != 0) begin
-      park_slot(s);
-      ring[cycle%RING] = s;
+      park_slot(s, at);
+      ring[at%RING] = s;
       return;
     end
     if (s.slot_valid && plan_queue.size() > 0 && plan_queue[0].session == session
-        && cycle - last_order[session] >= 6 && cycle - last_exe[session] >= 6) begin
+        && at - last_order[session] >= 6 && at - last_exe[session] >= 6) begin
       plan_t plan;
       plan = plan_queue.pop_front();
       s.ord_valid = plan.ord_valid;
@@ -647,18 +661,18 @@ module szp_lookup_tb
       s.late_key = plan.delete_key;
       s.silent_end = plan.silent_end;
       s.silent_handle = plan.silent_handle;
-      if (s.ord_valid) last_order[session] = cycle;
-      if (s.exe_valid) last_exe[session] = cycle;
-      ring[cycle%RING] = s;
+      if (s.ord_valid) last_order[session] = at;
+      if (s.exe_valid) last_exe[session] = at;
+      ring[at%RING] = s;
       return;
     end
     if (!random_traffic) begin
-      ring[cycle%RING] = s;
+      ring[at%RING] = s;
       return;
     end
-    if (s.slot_valid && cycle - last_order[session] >= 6 && chance(order_percent)) begin
+    if (s.slot_valid && at - last_order[session] >= 6 && chance(order_percent)) begin
       int unsigned kind;
-      last_order[session] = cycle;
+      last_order[session] = at;
       s.ord_valid = 1;
       kind = random_below(100);
       s.ord_type = (kind < 55) ? TYPE_NEW : (kind < 80) ? TYPE_CANCEL : TYPE_REPLACE;
@@ -681,8 +695,8 @@ module szp_lookup_tb
         s.instrument = $urandom();
       end
     end
-    if (s.slot_valid && cycle - last_exe[session] >= 6 && chance(exe_percent)) begin
-      last_exe[session] = cycle;
+    if (s.slot_valid && at - last_exe[session] >= 6 && chance(exe_percent)) begin
+      last_exe[session] = at;
       s.exe_valid = 1;
       {s.exe_account, s.exe_instrument} = random_pair();
       s.fill = chance(fill_percent);
@@ -693,11 +707,27 @@ module szp_lookup_tb
         s.fill = 0;
       end
     end
-    ring[cycle%RING] = s;
+    ring[at%RING] = s;
   endtask
 
   task automatic drive_slot();
     slot_t s;
+    slot_t next;
+    next = ring[(cycle+1)%RING];
+    slot.ahead_session = next.session;
+    slot.ahead_ord_valid = next.slot_valid && next.ord_valid && next.ord_reason == REASON_NONE
+        && !next.gate_cancel;
+    slot.ahead_ord_coid = next.coid;
+    slot.ahead_ord_account = next.account;
+    slot.ahead_ord_instrument = next.instrument;
+    slot.ahead_exe_valid = next.slot_valid && next.exe_valid && next.exe_reason == REASON_NONE;
+    slot.ahead_exe_account = next.exe_account;
+    slot.ahead_exe_instrument = next.exe_instrument;
+    slot.ahead_rb_valid = 1'b0;
+    slot.ahead_rb_table = '0;
+    slot.ahead_rb_account = '0;
+    slot.ahead_rb_key = '0;
+
     s = ring[cycle%RING];
     slot.slot_valid = s.slot_valid;
     slot.session = s.session;
@@ -717,8 +747,8 @@ module szp_lookup_tb
     slot.exe.instrument = s.exe_instrument;
     slot.exe_reason = s.exe_reason;
 
-    // Record the expected snapshot
-    if (s.ord_valid && s.ord_reason == REASON_NONE) begin
+    // Record the expected snapshot. Gate cancels do not look up.
+    if (s.ord_valid && s.ord_reason == REASON_NONE && !s.gate_cancel) begin
       coid_key_t key;
       key = coid_key(s.session, s.coid);
       ring[cycle%RING].exp_instr_hit = instr_model.exists(s.instrument);
@@ -742,7 +772,7 @@ module szp_lookup_tb
     slot_t s;
     if (cycle < 3) return;
     s = ring[(cycle-3)%RING];
-    if (s.ord_valid && s.ord_reason == REASON_NONE) begin
+    if (s.ord_valid && s.ord_reason == REASON_NONE && !s.gate_cancel) begin
       lookups_checked++;
       if (lookup.ord_instr_hit != s.exp_instr_hit
           || (s.exp_instr_hit && lookup.ord_instr_index != s.exp_instr_index)) begin
@@ -1093,7 +1123,7 @@ module szp_lookup_tb
     end
 
     // Order lane
-    if (s.ord_valid && s.ord_reason == REASON_NONE) begin
+    if (s.ord_valid && s.ord_reason == REASON_NONE && !s.gate_cancel) begin
       bit allocates;
       allocates = s.ord_type == TYPE_NEW || s.ord_type == TYPE_REPLACE;
       if (ord_hit) begin
@@ -2201,9 +2231,9 @@ module szp_lookup_tb
   endfunction
 
   // Fill a slot by the slot rule, each session completing a record every six cycles
-  task automatic park_slot(ref slot_t s);
+  task automatic park_slot(ref slot_t s, input longint at);
     pair_t pair;
-    if (!s.slot_valid || cycle < park_next[s.session] + 1) return;
+    if (!s.slot_valid || at < park_next[s.session] + 1) return;
     park_next[s.session] += 6;
     park_coid++;
     s.ord_valid = 1;
