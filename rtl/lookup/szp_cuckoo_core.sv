@@ -552,7 +552,7 @@ module szp_cuckoo_core
       decide_victims[slot] = decide_allowed[way] && decide_occupied[slot] && !decide_excluded[slot];
     end
 
-    decide_go = chain_decide && !chain_abort && chain_enable && !chain_block && !init_valid
+    decide_go = chain_decide && !chain_abort && !chain_block && !init_valid
         && stash_used[chain_sidx] && !touches(events, chain_rows, chain_sidx);
     for (int unsigned index = 0; index < RESERVED; index++) begin
       if (reserve[index].valid && reserve[index].stash && reserve[index].sidx == chain_sidx) begin
