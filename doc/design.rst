@@ -478,17 +478,14 @@ a linear hash maps a range of accounts times a few instrument IDs onto a
 fraction of the rows, and the positions table then refuses orders far below
 its capacity. The constants are in ``szp_lookup_pkg``.
 
-The hash lies between the slot register and the RAM address at S. A lane's
-other key (a keyed retry in the COID table, a command in the instrument table)
-is hashed beside the slot's key and the rows are chosen after both hashes, so
-the slot's valid bits reach the RAM address through one multiplexer only.
-Timed on its own from a register to a register, the hash of one way takes 937
-ps at the slow corner before placement (Yosys with the single-pass ABC mapping
-and OpenSTA, without wire load). That leaves about 1.6 ns for the key and row
-multiplexers, the fanout to the macro address pins and their 50 ps setup, so
-the hash stays at S. Through the whole unit, with a quarter of the period
-taken before the slot's ports, the read enable of the slot RAMs has +382.6 ps
-after buffering and their read address +418.2 ps (see Read address timing).
+The hash lies between the preview of the next slot and the register copies
+of the RAM address (see Reads a cycle ahead). A lane's other key (a keyed
+retry in the COID table, a command in the instrument table, a positions
+readback in the positions table) is hashed beside the slot's key and the rows
+are chosen after both hashes, so the preview's valid bits reach the copies
+through one multiplexer only. Timed on its own from a register to a register,
+the hash of one way takes 937 ps at the slow corner before placement (Yosys
+with the single-pass ABC mapping and OpenSTA, without wire load).
 
 A set of keys chosen against the hash can still fill both buckets of a key and
 the stash, and an order that needs a new entry is then refused for capacity
@@ -550,6 +547,74 @@ The checker flags an update held for a fifth cycle.
      - large
      - 65,536 new orders on four sessions at full rate, 65,472 pairs
      - 65,536 live orders after 98,369 cycles, no ``CAPACITY_COID`` reject
+
+Reads a cycle ahead
+~~~~~~~~~~~~~~~~~~~
+
+The slot RAMs of all three tables are built with ``READ_AHEAD``. Each lane
+presents its read at S-1, the tiles read from register copies at S, and the
+rows arrive at S+1 as before. The keys come from a preview of the next slot
+that ``szp_issue`` drives on ``szp_slot_if`` from the records it holds and from
+the framers, through the same session multiplexer as the slot itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``ahead_session``
+     - Session of the next slot
+   * - ``ahead_ord_valid``
+     - The next slot can carry a client order that passed framing
+   * - ``ahead_ord_coid``, ``ahead_ord_account``, ``ahead_ord_instrument``
+     - Its keys
+   * - ``ahead_exe_valid``
+     - The next slot can carry a client execution report that passed framing
+   * - ``ahead_exe_account``, ``ahead_exe_instrument``
+     - Its keys
+   * - ``ahead_rb_valid``
+     - The next slot holds no order that waits in ``szp_issue``, so a readback can take it
+   * - ``ahead_rb_table``, ``ahead_rb_account``, ``ahead_rb_key``
+     - The readback registers of ``szp_config``
+
+A record that waits in ``szp_issue`` for its slot is issued there for certain.
+A framer that has taken five beats of a record raises ``ahead`` on
+``szp_rec_if``, and the record's keys, which lie in those five beats, are
+shown for the next slot. The last beat may not come in time, so a valid bit of
+the preview can be set for a slot that stays empty, and the read is then
+wasted. The positions table reads the readback's pair whenever
+``ahead_rb_valid`` is set, ``READ_TABLE`` selects the account-instrument
+ledger and no order is shown, because a readback request can appear in the
+slot itself.
+
+Each read port goes to the slot's key if the preview shows one, otherwise to
+the lane's other key, otherwise to the chain. A lane looks up its slot key
+only after the preview showed it, and its other key only in a cycle in which
+that key holds the port (``other_granted``). A keyed retry asks for the port a
+cycle ahead, and in the next cycle it is issued if no order and no location
+read come then, or else stays queued. A command of the instrument table asks
+for the port in every cycle of ``CMD_LOOKUP`` and leaves that state after the
+cycle in which it held the port.
+
+Gate cancels do not look up. They come from the kill unit in the slot itself,
+so no preview can show them, and no unit uses their lookup. The order table
+reads their handle, and the decision judges them by the order verdict alone.
+
+A chain step picks its stash entry and a free port a cycle before the read, so
+a step takes four cycles: pick, read, decide and move. A change to the entry
+or to either of its buckets in the cycle of the pick or of the read aborts the
+step, as does a location read of the COID table in the cycle of the read. A
+step that started before an instrument command was accepted still decides, and
+the command waits in ``CMD_PAUSE`` until the move is done.
+
+``szp_cuckoo_ahead_chk`` asserts that every lookup finds its port presented a
+cycle ahead with the rows of its own key, and that a chain read shares no port
+with a key of the slot.
+
+A positions readback can take a slot for which the preview showed an order
+that the framer did not complete in time. The positions table then reads that
+order's rows, and the readback's answer is wrong. The checker flags the case.
+None of the tests run on this tree reached it.
 
 COID deletes
 ~~~~~~~~~~~~
@@ -1807,10 +1872,12 @@ both versions reads from a copy at S+3. The kill unit's sweep chooses its row a
 cycle ahead, and each bank's tiles take the row from a register copy of their
 own (see Kill and mass cancel). The exposure ledger presents its row reads at
 S+3 (see Exposure), and every tile of its account and positions tables reads
-from a copy at S+4. The other readers form their address in the
-cycle of the read and have no register from which copies could be taken. The order table picks its order lane's index at stage 3 from the COID
-handle that the lookup returns, the lookup hashes each lane's key into its
-rows at S, the account limits are read at S with the account of the slot, and
+from a copy at S+4. The lookup presents its slot RAM reads at S-1 from a
+preview of the next slot (see Reads a cycle ahead), and every tile reads from
+a copy at S. The other readers form their address in the cycle of the read
+and have no register from which copies could be taken. The order table picks
+its order lane's index at stage 3 from the COID handle that the lookup
+returns, the account limits are read at S with the account of the slot, and
 the exposure ledger reads its tag tables at L with the row that L writes. The read
 address and read enable pins of every tile must then have a slack, after
 OpenROAD's ``repair_design`` and before placement, of at least the wire delay
