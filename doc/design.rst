@@ -614,7 +614,8 @@ with a key of the slot.
 A positions readback can take a slot for which the preview showed an order
 that the framer did not complete in time. The positions table then reads that
 order's rows, and the readback's answer is wrong. The checker flags the case.
-None of the tests run on this tree reached it.
+None of the lookup, COID, positions, kill and register tests run on this tree
+reached it.
 
 COID deletes
 ~~~~~~~~~~~~
@@ -2050,6 +2051,11 @@ slack at their inputs, and those of the account tables with 2,323.1 ps.
      - 810 ps
      - open
    * - ``szp_lookup``, small
+     - 1,730.6 ps
+     - 1,635.5 ps
+     - 290 ps
+     - met
+   * - ``szp_lookup``, small, before the read ahead
      - 418.2 ps
      - 382.6 ps
      - 290 ps
@@ -2102,8 +2108,9 @@ The large exposure unit still misses its margin. In the kill unit the worst
 read address is now the order lane's, which comes from the handle at L. The
 exposure ledger takes its position
 address and read enable straight from registers of ``szp_exposure``, so it can
-read ahead once that unit presents them at stage 3. The small lookup meets its
-margin because each lane hashes its slot key and its other key side by side
-and chooses the rows after the hash, so the slot's valid bits pass only the
-final multiplexer. Its address is still formed in the cycle of the read, and
-the large lookup, which needs 810 ps, has not been timed.
+read ahead once that unit presents them at stage 3. The lookup hashes the
+preview of the next slot into its rows at S-1, and every tile of its slot RAMs
+reads from a register copy at S. The small run's figures are the unit's worst
+over all its tiles, the location table's included, whose address still comes
+from the delete at L. The large lookup, which needs 810 ps, has not finished
+its run on this tree.

@@ -250,3 +250,8 @@ case yet.
      - major
      - The ledger's account and positions tables are built with ``READ_AHEAD``. ``szp_exposure`` presents each read at S+3 from the stage-3 registers, with the position index that stage 4 would hold, so every tile reads from a register copy at S+4 and each row arrives in the same cycle as before. The tag tables keep their read at L.
      - The exposure unit tests, ``exposure_rejects``, ``lowered_limits``, ``same_slot_fill_limits``, ``random_mix``, ``accept_basic``, ``random_mix_four_sessions``, the formal tasks ``exposure_order``, ``exposure_release_15`` and ``exposure_net_15``, ``make synth-unit-small UNIT=szp_exposure`` (+114.5 ps with no failing endpoint, ledger tiles at 2,293.2 ps on the read address and 2,228.8 ps on the read enable against 570 ps). ``make synth-unit-large UNIT=szp_exposure`` has not finished.
+   * - C-22
+     - The lookup still formed its slot RAM reads at S from the slot's keys through the hash, so the 1,024 tiles behind one way of a COID or positions lane of the large build were driven from logic of the read cycle, against the 810 ps their wires need (see C-19).
+     - major
+     - The slot RAMs are built with ``READ_AHEAD``. ``szp_issue`` shows the keys of the next slot on ``szp_slot_if`` from the records it holds and from framers that wait for a last beat, and each lane hashes them at S-1, so every tile reads from a register copy at S and the rows arrive at S+1 as before. Retries, commands and positions readbacks ask for a port a cycle ahead, a chain step picks its entry a cycle before its read, and gate cancels no longer look up. A positions readback in a slot that the preview showed with an order the framer did not complete reads that order's rows, which ``szp_cuckoo_ahead_chk`` flags. It did not occur in the tests listed here.
+     - The lookup unit tests, ``positions_capacity``, ``positions_churn``, ``positions_full_fill``, ``positions_fill_stash``, ``coid_churn``, ``coid_capacity``, ``coid_collide``, ``coid_stash``, ``duplicate_coid`` and its small form, ``instrument_eviction``, ``eviction_lookup``, ``eviction_chain_lookup``, ``accept_basic``, ``throughput_20k``, the framer and issue unit tests, ``kill_account``, ``kill_global``, ``gate_cancel_refused``, ``gate_cancel_replace_race``, ``random_kill_mix``, ``register_corner_cases``, ``counters_readback``, ``make synth-unit-small UNIT=szp_lookup`` (+106.7 ps with no failing endpoint, read address 1,730.6 ps and read enable 1,635.5 ps against 290 ps). ``make synth-unit-large UNIT=szp_lookup`` has not finished.
