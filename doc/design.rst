@@ -2050,7 +2050,12 @@ slack at their inputs, and those of the account tables with 2,323.1 ps.
      - not timed
      - 810 ps
      - open
-   * - ``szp_lookup``, small
+   * - ``szp_lookup``, small, slot RAMs
+     - 2,301.4 ps
+     - 2,215.5 ps
+     - 290 ps
+     - met
+   * - ``szp_lookup``, small, location table
      - 1,730.6 ps
      - 1,635.5 ps
      - 290 ps
@@ -2110,7 +2115,9 @@ exposure ledger takes its position
 address and read enable straight from registers of ``szp_exposure``, so it can
 read ahead once that unit presents them at stage 3. The lookup hashes the
 preview of the next slot into its rows at S-1, and every tile of its slot RAMs
-reads from a register copy at S. The small run's figures are the unit's worst
-over all its tiles, the location table's included, whose address still comes
-from the delete at L. The large lookup, which needs 810 ps, has not finished
-its run on this tree.
+reads from a register copy at S. The two rows of the small lookup come from
+one run of ``make synth-unit-small UNIT=szp_lookup``, whose unit figures are
+those of the COID table's location table. Its address still comes from the
+delete at L. The slot RAM figures were read per RAM in OpenROAD from the same
+netlist after the same ``repair_design``, a query that no make target runs.
+The large lookup, which needs 810 ps, has not finished its run on this tree.
