@@ -115,8 +115,9 @@ field take forwarding from its writes in flight.
 Order table and execution lane
 ------------------------------
 
-``szp_order_table`` keeps each handle's state in two halves of equal depth,
-each a ``szp_ram_2r1w``. The order half (terms, requests, reservation as the
+``szp_order_table`` keeps each handle's state in two halves of equal depth.
+Each half is held in two ``szp_ram_1r1w`` arrays that are written alike, one
+for the read of each lane. The order half (terms, requests, reservation as the
 order lane last set it) is written only by the order lane at L, and the
 execution half (cumulative fill, responses, closure, reservation as the
 execution lane last set it) only by ``szp_exec`` at L. Replace pending and
@@ -124,6 +125,23 @@ cancel pending are each a pair of toggles, one per half, and a half whose
 generation differs from the order half's reads as empty. Both lanes read both
 halves early, follow every write at L until they use the copy, and take the
 rows of records still ahead of them from the other lane's pipeline.
+
+The order lane presents its read of both halves at S+2, a cycle ahead, and
+its two arrays are built with ``READ_AHEAD``. The tiles take the row and the
+read enable from register copies at S+3, and the row arrives at S+4 as it did
+when the read was formed at S+3. The index is the COID handle that the lookup
+holds at S+2 (``ord_coid_handle_ahead``), which is the handle that it returns
+at S+3, or the record's own handle for a gate cancel and a readback. The hit
+is known only at S+3, so every keyed record is read and stage 3 keeps the row
+as the target only on a hit. A record that an allocation at L switches to a
+new order while it is at S+2 drops the row in the same way.
+
+A write at L while the record is at S+2 reaches the tiles in the cycle of the
+read, and the wrapper forwards its staged row to the read of that row, so the
+read returns the written row. A write while the record is at S+3 is missed by
+the read, and the lane captures it at stage 3 and puts it in place of the row
+at S+4, as before. The execution lane reads at S with the report's handle and
+keeps the direct read of its own arrays.
 
 The records of both lanes are declared in ``szp_order_lane_pkg``. Within
 ``szp_order_table``, ``szp_order_store`` holds the two halves and clears them
@@ -192,8 +210,8 @@ Gate cancels
 ~~~~~~~~~~~~
 
 A gate cancel carries flag bit 0 and names its order by handle and
-generation, so the order table reads that handle at S+3 instead of the COID
-table's answer. It matches when the order is live with the same generation,
+generation, so the order table presents its read of that handle at S+2
+instead of the COID table's answer. It matches when the order is live with the same generation,
 and it is judged for cancel pending like a client cancel. It can sit in the
 slot after a client cancel, a gate cancel or a report of the same order, so
 the order table forms every verdict at S+8 for each combination of the two

@@ -14,8 +14,9 @@ interface szp_lookup_if (
   logic ord_ai_hit;
   logic [AI_INDEX_W-1:0] ord_ai_index;
 
-  // Order lane's instrument index a cycle ahead, stage S+2
+  // Order lane's instrument index and COID handle a cycle ahead, stage S+2
   logic [INSTRUMENT_INDEX_W-1:0] ord_instr_index_ahead;
+  logic [HANDLE_W-1:0] ord_coid_handle_ahead;
 
   // Execution lane, stage S+3
   logic exe_ai_hit;
@@ -34,6 +35,7 @@ interface szp_lookup_if (
   modport lookup(
       output ord_instr_hit, output ord_instr_index, output ord_instr_index_ahead,
       output ord_coid_hit, output ord_coid_handle, output ord_coid_generation,
+      output ord_coid_handle_ahead,
       output ord_ai_hit, output ord_ai_index,
       output exe_ai_hit, output exe_ai_index,
       output ord_reason, output exe_position_full,
@@ -43,6 +45,7 @@ interface szp_lookup_if (
   modport user(
       input ord_instr_hit, input ord_instr_index, input ord_instr_index_ahead,
       input ord_coid_hit, input ord_coid_handle, input ord_coid_generation,
+      input ord_coid_handle_ahead,
       input ord_ai_hit, input ord_ai_index,
       input exe_ai_hit, input exe_ai_index,
       input ord_reason, input exe_position_full,

@@ -96,6 +96,7 @@ module szp_lookup
       .look_key    ({slot.session, slot.ord.coid}),
       .result_hit  (lookup.ord_coid_hit),
       .result_value({lookup.ord_coid_handle, lookup.ord_coid_generation}),
+      .result_handle_ahead(lookup.ord_coid_handle_ahead),
       .verdict     (coid_verdict),
       .accept      (ledger.ord_accept),
       .accept_value({order_ctx.handle, order_ctx.generation}),

@@ -21,9 +21,10 @@ module szp_lookup_coid
     input logic look_new,
     input logic [KEY_W-1:0] look_key,
 
-    // Lookup result at S+3
+    // Lookup result at S+3, and its handle a cycle ahead
     output logic result_hit,
     output logic [VALUE_W-1:0] result_value,
+    output logic [HANDLE_W-1:0] result_handle_ahead,
 
     // Capacity verdict at S+9
     output reason_e [3:0] verdict,
@@ -455,13 +456,18 @@ module szp_lookup_coid
   end
 
   // Combine the snapshot at S+2, then follow table changes
+  logic [VALUE_W-1:0] snapshot_value;
+
+  assign snapshot_value = pend_hit[2] ? pend_value[2] : core_result_value;
+  assign result_handle_ahead = snapshot_value[GEN_W+:HANDLE_W];
+
   always_ff @(posedge clk) begin
     logic hit;
     logic [VALUE_W-1:0] value;
     track_t state;
     delete_t found;
     hit   = pend_hit[2] || core_result_hit;
-    value = pend_hit[2] ? pend_value[2] : core_result_value;
+    value = snapshot_value;
     state = core_result_track;
     if (pend_hit[2]) state.loc = pend_loc[2];
     found = '{key: stage_key[2], value: value};

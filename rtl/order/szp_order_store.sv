@@ -10,7 +10,7 @@ module szp_order_store
     input logic clk,
     input logic rst,
 
-    // Order lane read
+    // Order lane read, presented a cycle ahead
     input logic order_rd_en,
     input logic [INDEX_W-1:0] order_rd_index,
     output order_half_t order_rd_order,
@@ -46,39 +46,65 @@ module szp_order_store
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Order half and execution half
-  szp_ram_2r1w #(
-      .DEPTH(NUM_HANDLES),
-      .WIDTH($bits(order_half_t))
-  ) u_order_half (
-      .clk      (clk),
-      .rst      (rst),
-      .rd_en_a  (order_rd_en),
-      .rd_addr_a(order_rd_index),
-      .rd_data_a(order_rd_order),
-      .rd_en_b  (exec_rd_en),
-      .rd_addr_b(exec_rd_index),
-      .rd_data_b(exec_rd_order),
-      .wr_en    (order_wr_en),
-      .wr_addr  (order_wr_index),
-      .wr_data  (order_wr_row)
+  // Order half and execution half, one array per lane. The order lane presents its read a
+  // cycle ahead, so its arrays take the read from register copies. The execution lane reads
+  // at S from the slot and keeps the direct read.
+  szp_ram_1r1w #(
+      .DEPTH     (NUM_HANDLES),
+      .WIDTH     ($bits(order_half_t)),
+      .READ_AHEAD(1'b1)
+  ) u_order_half_order_lane (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_en  (order_rd_en),
+      .rd_addr(order_rd_index),
+      .rd_data(order_rd_order),
+      .wr_en  (order_wr_en),
+      .wr_addr(order_wr_index),
+      .wr_data(order_wr_row)
   );
 
-  szp_ram_2r1w #(
+  szp_ram_1r1w #(
+      .DEPTH(NUM_HANDLES),
+      .WIDTH($bits(order_half_t))
+  ) u_order_half_exec_lane (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_en  (exec_rd_en),
+      .rd_addr(exec_rd_index),
+      .rd_data(exec_rd_order),
+      .wr_en  (order_wr_en),
+      .wr_addr(order_wr_index),
+      .wr_data(order_wr_row)
+  );
+
+  szp_ram_1r1w #(
+      .DEPTH     (NUM_HANDLES),
+      .WIDTH     ($bits(exec_half_t)),
+      .READ_AHEAD(1'b1)
+  ) u_exec_half_order_lane (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_en  (order_rd_en),
+      .rd_addr(order_rd_index),
+      .rd_data(order_rd_exec),
+      .wr_en  (exec_wr_en),
+      .wr_addr(exec_wr_index),
+      .wr_data(exec_wr_row)
+  );
+
+  szp_ram_1r1w #(
       .DEPTH(NUM_HANDLES),
       .WIDTH($bits(exec_half_t))
-  ) u_exec_half (
-      .clk      (clk),
-      .rst      (rst),
-      .rd_en_a  (order_rd_en),
-      .rd_addr_a(order_rd_index),
-      .rd_data_a(order_rd_exec),
-      .rd_en_b  (exec_rd_en),
-      .rd_addr_b(exec_rd_index),
-      .rd_data_b(exec_rd_exec),
-      .wr_en    (exec_wr_en),
-      .wr_addr  (exec_wr_index),
-      .wr_data  (exec_wr_row)
+  ) u_exec_half_exec_lane (
+      .clk    (clk),
+      .rst    (rst),
+      .rd_en  (exec_rd_en),
+      .rd_addr(exec_rd_index),
+      .rd_data(exec_rd_exec),
+      .wr_en  (exec_wr_en),
+      .wr_addr(exec_wr_index),
+      .wr_data(exec_wr_row)
   );
 
   // Clear every row after reset

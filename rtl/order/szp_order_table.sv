@@ -48,6 +48,7 @@ module szp_order_table
   logic [INDEX_W-1:0] order_rd_index;
   order_half_t order_rd_order;
   exec_half_t order_rd_exec;
+  logic coid_target;
   ord_rec_t to_stage8;
   ord_rec_t to_stage9;
   logic [HANDLE_W-1:0] ctx_handle;
@@ -146,18 +147,23 @@ module szp_order_table
       .product (new_product)
   );
 
-  // Read the target at stage 3
+  // Present the target's read at stage 2 for the tiles to read at stage 3. The lookup gives
+  // its COID handle a cycle ahead, before the hit is known, so every keyed record reads and
+  // stage 3 keeps the row only on a hit. A write at L in stage 2 is forwarded by the RAM, and
+  // one in stage 3 is captured below as before.
   always_comb begin
     order_rd_en = 1'b0;
-    order_rd_index = index_of(od[3].handle);
-    if (od[3].readback || (od[3].valid && od[3].gate)) begin
-      order_rd_en = od[3].target;
-    end else if (od[3].valid && !od[3].switched && lookup.ord_coid_hit
-                 && 32'(lookup.ord_coid_handle) < NUM_HANDLES) begin
-      order_rd_en = 1'b1;
-      order_rd_index = index_of(lookup.ord_coid_handle);
+    order_rd_index = index_of(od[2].handle);
+    if (od[2].readback || (od[2].valid && od[2].gate)) begin
+      order_rd_en = od[2].target;
+    end else if (od[2].valid && !od[2].switched) begin
+      order_rd_en = 32'(lookup.ord_coid_handle_ahead) < NUM_HANDLES;
+      order_rd_index = index_of(lookup.ord_coid_handle_ahead);
     end
   end
+
+  // Take the lookup hit at stage 3
+  assign coid_target = lookup.ord_coid_hit && 32'(lookup.ord_coid_handle) < NUM_HANDLES;
 
   // Stages 0 to 4: find the target and form its copy
   always_comb begin
@@ -174,7 +180,7 @@ module szp_order_table
     rec = od[3];
     rec.product = new_product;
     if (od[3].valid && !od[3].switched && !od[3].gate) begin
-      rec.target = order_rd_en;
+      rec.target = coid_target;
       rec.handle = lookup.ord_coid_handle;
       rec.lookup_generation = lookup.ord_coid_generation;
     end

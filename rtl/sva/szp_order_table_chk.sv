@@ -5,7 +5,8 @@ module szp_order_table_chk
   import szp_order_pkg::*;
 #(
     parameter int unsigned NUM_HANDLES = 65536,
-    localparam int unsigned COUNT_W = $clog2(NUM_HANDLES + 1)
+    localparam int unsigned COUNT_W = $clog2(NUM_HANDLES + 1),
+    localparam int unsigned INDEX_W = (NUM_HANDLES > 1) ? $clog2(NUM_HANDLES) : 1
 ) (
     input logic clk,
     input logic rst,
@@ -40,6 +41,10 @@ module szp_order_table_chk
     input logic [1:0] buffer_count,
     input logic arriving,
     input logic read,
+    input logic read_en,
+    input logic [INDEX_W-1:0] read_index,
+    input logic late_read_en,
+    input logic [HANDLE_W-1:0] late_read_handle,
     input logic risk_check,
     input logic [NOTIONAL_W-1:0] reserve_delta,
     input logic [POSITION_W-1:0] qty_delta
@@ -122,6 +127,12 @@ module szp_order_table_chk
   assert property (@(posedge clk) disable iff (rst || !armed) read |-> stored != '0)
   else $error("szp_order_table_chk: free list read while empty");
 
+  // The read presented at stage 2 must be the one that stage 3 would have formed from the
+  // lookup result or the record's own handle
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      late_read_en |-> $past(read_en) && HANDLE_W'($past(read_index)) == late_read_handle)
+  else $error("szp_order_table_chk: read presented ahead differs from the stage-3 read");
+
   // Check the reservation change
   assert property (@(posedge clk) disable iff (rst || !armed)
       reserve_delta != '0 || qty_delta != '0 |-> risk_check)
@@ -165,6 +176,12 @@ bind szp_order_table szp_order_table_chk #(
     .buffer_count        (u_free_list.buffer_count),
     .arriving            (u_free_list.arriving),
     .read                (u_free_list.read),
+    .read_en             (order_rd_en),
+    .read_index          (order_rd_index),
+    .late_read_en        ((od[3].readback || (od[3].valid && od[3].gate)) ? od[3].target
+        : od[3].valid && !od[3].switched && coid_target),
+    .late_read_handle    ((od[3].readback || (od[3].valid && od[3].gate)) ? od[3].handle
+        : lookup.ord_coid_handle),
     .risk_check          (ctx.risk_check),
     .reserve_delta       (ctx.reserve_delta),
     .qty_delta           (ctx.qty_delta)

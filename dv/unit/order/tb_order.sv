@@ -1178,13 +1178,15 @@ module tb_order #(
       end
     end
 
-    // Lookup result of stage 3 and capacity input of stage 9
+    // Lookup result of stage 3, its handle a cycle ahead and capacity input of stage 9
     s3 = slots[ring(at-3)];
     lookup.ord_instr_hit = 1'b0;
     lookup.ord_instr_index = '0;
+    lookup.ord_instr_index_ahead = '0;
     lookup.ord_coid_hit = s3.used && s3.lookup_hit;
     lookup.ord_coid_handle = HANDLE_W'(s3.lookup_handle);
     lookup.ord_coid_generation = GEN_W'(s3.lookup_generation);
+    lookup.ord_coid_handle_ahead = HANDLE_W'(slots[ring(at-2)].lookup_handle);
     lookup.ord_ai_hit = 1'b0;
     lookup.ord_ai_index = '0;
     lookup.exe_ai_hit = 1'b0;
