@@ -1613,22 +1613,38 @@ banks, then the least footprint).
      - 4,096 x 129
      - ``fakeregfile_128x64``
      - 96
-   * - ``u_order_table.u_store.u_order_half``
-     - 2R1W
+   * - ``u_order_table.u_store.u_order_half_order_lane``
+     - 1R1W
      - 65,536 x 449
      - ``fakeregfile_128x64``
-     - 8,192
+     - 4,096
      - 8,192 x 449
      - ``fakeregfile_128x64``
-     - 1,024
-   * - ``u_order_table.u_store.u_exec_half``
-     - 2R1W
+     - 512
+   * - ``u_order_table.u_store.u_order_half_exec_lane``
+     - 1R1W
+     - 65,536 x 449
+     - ``fakeregfile_128x64``
+     - 4,096
+     - 8,192 x 449
+     - ``fakeregfile_128x64``
+     - 512
+   * - ``u_order_table.u_store.u_exec_half_order_lane``
+     - 1R1W
      - 65,536 x 174
      - ``fakeregfile_128x64``
-     - 3,072
+     - 1,536
      - 8,192 x 174
      - ``fakeregfile_128x64``
-     - 384
+     - 192
+   * - ``u_order_table.u_store.u_exec_half_exec_lane``
+     - 1R1W
+     - 65,536 x 174
+     - ``fakeregfile_128x64``
+     - 1,536
+     - 8,192 x 174
+     - ``fakeregfile_128x64``
+     - 192
    * - ``u_order_table.u_free_list.u_queue``
      - 1R1W
      - 65,536 x 24
