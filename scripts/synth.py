@@ -14,25 +14,26 @@ ROOT = Path(__file__).resolve().parent.parent
 
 CLOCK_PS = 2560
 
-# Top-level units in the order they are run, one per Yosys process. The units
-# of further sessions follow their session 0 entry.
+# Top-level units in the order they are run, one per Yosys process, the
+# longest first so that a run of several at a time ends sooner. The units of
+# further sessions follow their session 0 entry.
 UNITS = [
-    "u_decision",
+    "u_order_table",
+    "u_exposure",
+    "u_lookup",
+    "u_kill",
+    "u_exec",
+    "u_config",
+    "u_audit",
+    "u_static",
+    "u_rate",
     "u_issue",
+    "u_decision",
     "g_session[0].u_order_framer",
     "g_session[0].u_execution_framer",
     "u_reference_framer",
     "g_session[0].u_egress",
     "g_session[0].u_egress_cancel",
-    "u_rate",
-    "u_static",
-    "u_kill",
-    "u_audit",
-    "u_exec",
-    "u_exposure",
-    "u_config",
-    "u_order_table",
-    "u_lookup",
 ]
 SESSION = re.compile(r"g_session\[\d+\]")
 
