@@ -11,7 +11,8 @@
 # which keep its 16 banks of 32 handles and shorten the walk to two rows. Its
 # gate-level tests take a netlist of the small build's sizes instead. The
 # static and audit units are sized as in the small build, and they are not in
-# PNR_UNITS because they map to more than 40,000 cells at any size.
+# PNR_UNITS because they map to more than 40,000 cells at any size. Run each of
+# them alone on the machine with PNR_CELL_LIMIT=60000.
 UNIT ?= szp_framer
 
 SZP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
@@ -75,9 +76,12 @@ export HOLD_SLACK_MARGIN    = 25
 # Size the floorplan
 # The die edge holds about 10 pins per um on M4 and M5. The issue unit and the
 # kill sweep have more port bits than a die at 40 % utilization can place on
-# its edge (2,128 and 9,260), so they get a larger die.
+# its edge (2,128 and 9,260), so they get a larger die. The configuration
+# unit's 66 macros left 6 cells that detailed placement could not legalize at
+# 40 %, so it gets 30 %.
 UNIT_UTILIZATION_szp_issue      = 25
 UNIT_UTILIZATION_szp_kill_sweep = 9
+UNIT_UTILIZATION_szp_config     = 30
 export CORE_UTILIZATION    ?= $(or $(UNIT_UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
