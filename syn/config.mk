@@ -12,7 +12,9 @@
 # gate-level tests take a netlist of the small build's sizes instead. The
 # static and audit units are sized as in the small build, and they are not in
 # PNR_UNITS because they map to more than 40,000 cells at any size. Run each of
-# them alone on the machine with PNR_CELL_LIMIT=60000.
+# them alone on the machine with PNR_CELL_LIMIT=60000. The lookup, order table
+# and execution lane run at 512 handles and 256 instruments, which keep their
+# stages, their banks and the depth of their hash and forwarding logic.
 UNIT ?= szp_framer
 
 SZP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
@@ -26,6 +28,9 @@ UNIT_PARAMS_szp_rate       = NUM_SESSIONS 1 NUM_ACCOUNTS 256
 UNIT_PARAMS_szp_static     = NUM_INSTRUMENTS 4096
 UNIT_PARAMS_szp_audit      = NUM_ACCOUNTS 256
 UNIT_PARAMS_szp_config     = NUM_SESSIONS 1 NUM_ACCOUNTS 256 NUM_INSTRUMENTS 4096 NUM_HANDLES 8192
+UNIT_PARAMS_szp_lookup     = NUM_INSTRUMENTS 256 NUM_HANDLES 512
+UNIT_PARAMS_szp_order_table = NUM_HANDLES 512
+UNIT_PARAMS_szp_exec       = NUM_HANDLES 512
 
 GATE_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 256 NUM_HANDLES 8192
 
