@@ -83,10 +83,12 @@ export HOLD_SLACK_MARGIN    = 25
 # kill sweep have more port bits than a die at 40 % utilization can place on
 # its edge (2,128 and 9,260), so they get a larger die. The configuration
 # unit's 66 macros left 6 cells that detailed placement could not legalize at
-# 40 %, so it gets 30 %.
+# 40 %, so it gets 30 %. The audit unit's hold repair after clock tree
+# synthesis left 262 of its hold buffers unplaced at 40 %, so it gets 30 % too.
 UNIT_UTILIZATION_szp_issue      = 25
 UNIT_UTILIZATION_szp_kill_sweep = 9
 UNIT_UTILIZATION_szp_config     = 30
+UNIT_UTILIZATION_szp_audit      = 30
 export CORE_UTILIZATION    ?= $(or $(UNIT_UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
