@@ -163,10 +163,18 @@ class szp_reference_table;
     return count;
   endfunction
 
-  // Every update already waiting delays this one by up to 9 cycles
+  // Completion cycle of the latest update, -1 before the first
+  function longint latest_done();
+    return recent.size() == 0 ? -1 : recent[$].done_cycle;
+  endfunction
+
+  // Every update already waiting delays this one by up to 9 cycles. An update completes only in
+  // a cycle with tready high, in which the hold rule lets at most one other update wait, so k is
+  // capped there however loose the latest writes are.
   function void record(int index, bit clear, logic [PRICE_W-1:0] price, longint done_cycle);
     szp_reference_update item = new();
     int waiting = waiting_at(done_cycle);
+    if (waiting > HOLD_WAITING - 1) waiting = HOLD_WAITING - 1;
     recent = recent.find(x) with (x.latest_write >= done_cycle);
     item.clear = clear;
     item.price = price;

@@ -557,13 +557,16 @@ class szp_tb_env;
     exec_drivers[session].send(packet);
   endfunction
 
-  function void send_reference(int index, longint price, bit clear = 0);
+  function void send_reference(int index, longint price, bit clear = 0, longint done_cycle = -1);
     ref_rec_t rec = '0;
+    szp_tb_packet packet;
     rec.msg_type = TYPE_REFERENCE;
     rec.flags[REF_FLAG_CLEAR] = clear;
     rec.instrument_index = 32'(index);
     rec.price = price;
-    reference_driver.send(szp_tb_packet::from_reference(rec));
+    packet = szp_tb_packet::from_reference(rec);
+    packet.done_cycle_target = done_cycle;
+    reference_driver.send(packet);
   endfunction
 
   // Wait until every record is sent, decided and applied
@@ -917,6 +920,8 @@ class szp_tb_env;
     $display("s_ref stalls: %0d cycles judged, %0d under a framing hold, %0d with two updates waiting, %0d against the hold rule",
              reference_input.stalls_judged, reference_input.stalls_framing,
              reference_input.stalls_waiting, reference_input.illegal_stalls);
+    $display("s_ref holds with two updates waiting: %0d runs, longest %0d cycles",
+             reference_input.hold_runs, reference_input.hold_longest);
     $display("register reads checked: %0d of write-only registers, %0d of KILL_SESSION, %0d of STATUS",
              model.registers.write_only_reads, model.registers.kill_session_reads,
              model.registers.status_reads);

@@ -28,6 +28,14 @@ class szp_tb_input_monitor;
   int stalls_framing;
   int stalls_waiting;
 
+  // Holds with two updates waiting, counted as runs of stalled cycles
+  longint ready_high_cycle;
+  longint last_hold;
+  longint hold_start;
+  int hold_runs;
+  int hold_longest;
+  int late_holds;
+
   function new(string name, virtual szp_tb_stream_if.monitor vif, kind_e kind, int session);
     this.name = name;
     this.vif = vif;
@@ -48,6 +56,9 @@ class szp_tb_input_monitor;
     deferred.delete();
     ready_seen = 0;
     ready_cycle = -1;
+    ready_high_cycle = -1;
+    last_hold = -100;
+    hold_start = -100;
   endfunction
 
   function void sample (longint cycle);
@@ -60,6 +71,7 @@ class szp_tb_input_monitor;
       ready_seen  = 1;
       ready_cycle = cycle;
     end
+    if (vif.tready) ready_high_cycle = cycle;
     if (trace_beats && vif.tvalid) begin
       $display("beat %s cycle %0d ready %b last %b keep %02h data %016h", name, cycle, vif.tready,
                vif.tlast, vif.tkeep, vif.tdata);
@@ -143,6 +155,7 @@ class szp_tb_input_monitor;
     waiting = references == null ? 0 : references.waiting_at(cycle);
     if (waiting >= szp_reference_table::HOLD_WAITING) begin
       stalls_waiting++;
+      check_hold_start(cycle);
       return;
     end
     illegal_stalls++;
@@ -155,6 +168,33 @@ class szp_tb_input_monitor;
                         ));
     end
   endfunction
+
+  // The count of waiting updates rises only in the cycle after an update completes. Once tready
+  // has been high after the last update, fewer than two wait until the next one, so a hold that
+  // starts later breaks the rule even inside the latest-write bounds.
+  function void check_hold_start(longint cycle);
+    longint last_update = references.latest_done();
+    if (last_hold != cycle - 1) begin
+      hold_runs++;
+      hold_start = cycle;
+      if (ready_high_cycle > last_update) begin
+        late_holds++;
+        illegal_stalls++;
+        if (illegal_stalls <= 5) begin
+          szp_tb_log::error($sformatf(
+                            "%s: tready low at cycle %0d after it was high at cycle %0d, with no update since cycle %0d",
+                            name,
+                            cycle,
+                            ready_high_cycle,
+                            last_update
+                            ));
+        end
+      end
+    end
+    last_hold = cycle;
+    if (int'(cycle - hold_start + 1) > hold_longest) hold_longest = int'(cycle - hold_start + 1);
+  endfunction
+
 endclass
 
 // Decision sink with optional backpressure
