@@ -36,6 +36,10 @@ class szp_tb_input_monitor;
   int hold_longest;
   int late_holds;
 
+  // tready of every cycle after initialization, kept when a test asks for it
+  bit keep_history;
+  bit ready_history[longint];
+
   function new(string name, virtual szp_tb_stream_if.monitor vif, kind_e kind, int session);
     this.name = name;
     this.vif = vif;
@@ -72,6 +76,7 @@ class szp_tb_input_monitor;
       ready_cycle = cycle;
     end
     if (vif.tready) ready_high_cycle = cycle;
+    if (keep_history && ready_seen) ready_history[cycle] = vif.tready;
     if (trace_beats && vif.tvalid) begin
       $display("beat %s cycle %0d ready %b last %b keep %02h data %016h", name, cycle, vif.tready,
                vif.tlast, vif.tkeep, vif.tdata);

@@ -255,6 +255,10 @@ class szp_test_catalog;
         szp_test_reference_stalls test = new(env);
         return test;
       end
+      "reference_hold": begin
+        szp_test_reference_hold test = new(env);
+        return test;
+      end
       "positions_churn": begin
         szp_test_positions_churn test = new(env);
         return test;
