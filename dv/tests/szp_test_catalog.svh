@@ -255,6 +255,10 @@ class szp_test_catalog;
         szp_test_reference_stalls test = new(env);
         return test;
       end
+      "handle_same_slot": begin
+        szp_test_handle_same_slot test = new(env);
+        return test;
+      end
       "positions_churn": begin
         szp_test_positions_churn test = new(env);
         return test;

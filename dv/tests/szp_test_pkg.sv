@@ -23,5 +23,6 @@ package szp_test_pkg;
   `include "szp_test_audit.svh"
   `include "szp_test_coverage.svh"
   `include "szp_test_registers.svh"
+  `include "szp_test_sweep.svh"
   `include "szp_test_catalog.svh"
 endpackage

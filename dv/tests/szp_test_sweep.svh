@@ -1,0 +1,239 @@
+// Reports that name a handle in the slot where a new order takes it
+
+// A report matches only an order whose new order reached the ledger stage in an earlier slot, and
+// the report of a slot takes effect before its order. A report that names the handle, generation
+// and COID that the slot's own new order is about to take therefore matches nothing, while the
+// same report one slot later matches the order.
+class szp_test_handle_same_slot extends szp_test_timed;
+  localparam int ACCOUNT_BASE = 4;
+  localparam int INSTRUMENT = 2;
+  localparam int TIGHT_INSTRUMENT = 5;
+  localparam longint TIGHT_LONG = 15;
+  localparam longint PRICE = 1000;
+
+  u64_t next_coid[MAX_SESSIONS];
+  int flagged;
+  int later;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Report naming the handle that the next new order takes, with generation 0 of a fresh handle
+  function exec_rec_t naming(int session, logic [7:0] msg_type, order_rec_t rec, int handle,
+                             int side, longint quantity);
+    return szp_tb_records::report(msg_type, session, env.venues[session].next_seq++, rec.coid,
+                                  int'(rec.account), u64_t'(rec.instrument), side, handle, 0,
+                                  quantity, PRICE);
+  endfunction
+
+  function order_rec_t buy(int session, int instrument, longint quantity);
+    next_coid[session]++;
+    return new_with(session, next_coid[session], ACCOUNT_BASE + session, instrument, 0, quantity,
+                    PRICE);
+  endfunction
+
+  // Complete the order and the report in slots of one session, the report the given number of
+  // own slots later, and check the decision
+  task pair(int session, order_rec_t rec, exec_rec_t report_rec, int report_slots, int reason,
+            string what, output szp_txn txn);
+    longint done = env.cycle + 40;
+    order_at(session, rec, done);
+    env.send_report(session, report_rec, 0, done + longint'(report_slots * env.num_sessions));
+    decision_of(session, rec, reason, what, txn);
+    env.wait_quiet(4);
+    if (txn != null && env.last_report[session] != null) begin
+      expect_reached(env.last_report[session].slot ==
+                     txn.slot + longint'(report_slots * env.num_sessions),
+                     $sformatf("%s: report %0d own slots after the order", what, report_slots));
+    end
+  endtask
+
+  // Flagged report count after the last report's ledger stage
+  task expect_flagged(int added, string what);
+    logic [31:0] count;
+    env.wait_cycles(int'(LEDGER_STAGE) + 4);
+    env.read(REG_ANOMALY_COUNT, count);
+    if (int'(count) != flagged + added) begin
+      szp_tb_log::error($sformatf("%s: %0d flagged reports, expected %0d", what,
+                                  int'(count) - flagged, added));
+    end
+    flagged = int'(count);
+  endtask
+
+  task expect_position(int session, int instrument, longint expected, string what);
+    bit hit;
+    logic [LIMIT_ENTRY_W-1:0] data;
+    env.read_row(1, ACCOUNT_BASE + session, env.instrument_id(instrument), 2, hit, data);
+    if ((hit ? longint'($signed(data[63:0])) : 0) != expected) begin
+      szp_tb_log::error($sformatf("%s: session %0d position on instrument %0d is %0d, expected %0d",
+                                  what, session, instrument, hit ? $signed(data[63:0]) : 0,
+                                  expected));
+    end
+  endtask
+
+  // Order state by handle: live flag, filled quantity and reserved notional
+  task expect_order_state(szp_txn txn, bit live, longint filled, longint notional,
+                          string what);
+    bit hit;
+    logic [LIMIT_ENTRY_W-1:0] data;
+    order_rec_t out;
+    if (txn == null) return;
+    out = txn.out_image;
+    env.read_row(2, int'(out.handle), 0, 16, hit, data);
+    if (data[1] != live || data[15:8] != out.generation || longint'(data[359:328]) != filled ||
+        longint'(data[455:360]) != notional) begin
+      szp_tb_log::error($sformatf(
+                        "%s: handle %0d reads live %0d generation %0d filled %0d R %0d, expected %0d %0d %0d %0d",
+                        what, out.handle, data[1], data[15:8], data[359:328], data[455:360], live,
+                        out.generation, filled, notional));
+    end
+  endtask
+
+  task expect_handle(szp_txn txn, int handle, string what);
+    order_rec_t out;
+    if (txn == null || txn.on_reject_port) return;
+    out = txn.out_image;
+    if (int'(out.handle) != handle || out.generation != 0) begin
+      szp_tb_log::error($sformatf("%s: handle %0d generation %0d, expected fresh handle %0d",
+                                  what, out.handle, out.generation, handle));
+    end
+  endtask
+
+  task run_session(int session);
+    order_rec_t rec;
+    szp_txn txn;
+    int handle;
+    longint position = 0;
+    longint tight_position = 0;
+    int unattributed_before;
+    int unknown_before;
+
+    step($sformatf("session %0d: fill naming the handle its new order takes in the same slot",
+                   session));
+    handle = env.model.next_fresh;
+    unattributed_before = env.model.anomaly_kinds[ANOMALY_UNATTRIBUTED];
+    rec = buy(session, INSTRUMENT, 10);
+    pair(session, rec, naming(session, EXEC_PARTIAL_FILL, rec, handle, 0, 4), 0, REASON_NONE,
+         "order with a fill in its slot", txn);
+    expect_handle(txn, handle, "order with a fill in its slot");
+    expect_flagged(1, "fill in the order's own slot");
+    expect_reached(env.model.anomaly_kinds[ANOMALY_UNATTRIBUTED] == unattributed_before + 1,
+                   "fill in the order's own slot unattributed");
+    position += 4;
+    expect_position(session, INSTRUMENT, position, "unattributed fill reaches the position");
+    expect_order_state(txn, 1, 0, 10 * PRICE, "order untouched by the fill in its slot");
+    report(session, EXEC_FILL, txn, 10, PRICE);
+    position += 10;
+    expect_order_state(txn, 0, 10, 0, "order filled afterwards");
+
+    step($sformatf("session %0d: the same fill %0d own slots after the order", session, later));
+    handle = env.model.next_fresh;
+    rec = buy(session, INSTRUMENT, 10);
+    pair(session, rec, naming(session, EXEC_PARTIAL_FILL, rec, handle, 0, 4), later, REASON_NONE,
+         "order with a fill in a later slot", txn);
+    expect_handle(txn, handle, "order with a fill in a later slot");
+    expect_flagged(0, "fill in a later slot than the order");
+    position += 4;
+    expect_position(session, INSTRUMENT, position, "matched fill reaches the position");
+    expect_order_state(txn, 1, 4, 6 * PRICE, "order partly filled");
+    report(session, EXEC_FILL, txn, 6, PRICE);
+    position += 6;
+    expect_order_state(txn, 0, 10, 0, "order filled afterwards");
+
+    step($sformatf("session %0d: venue cancel naming the handle in the order's slot", session));
+    handle = env.model.next_fresh;
+    unknown_before = env.model.anomaly_kinds[ANOMALY_UNKNOWN];
+    rec = buy(session, INSTRUMENT, 10);
+    pair(session, rec, naming(session, EXEC_CANCELLED, rec, handle, 0, 0), 0, REASON_NONE,
+         "order with a cancel in its slot", txn);
+    expect_handle(txn, handle, "order with a cancel in its slot");
+    expect_flagged(1, "cancel in the order's own slot");
+    expect_reached(env.model.anomaly_kinds[ANOMALY_UNKNOWN] == unknown_before + 1,
+                   "cancel in the order's own slot unknown");
+    expect_order_state(txn, 1, 0, 10 * PRICE, "order live after the cancel in its slot");
+    report(session, EXEC_CANCELLED, txn);
+    expect_flagged(0, "cancel after the order");
+    expect_order_state(txn, 0, 0, 0, "order cancelled afterwards");
+    expect_position(session, INSTRUMENT, position, "cancels leave the position");
+
+    step($sformatf("session %0d: fill in the slot pushes the position past max_long", session));
+    handle = env.model.next_fresh;
+    rec = buy(session, TIGHT_INSTRUMENT, 10);
+    pair(session, rec, naming(session, EXEC_PARTIAL_FILL, rec, handle, 0, 10), 0,
+         REASON_POSITION_LONG_LIMIT, "order behind a fill in its slot", txn);
+    expect_flagged(1, "fill ahead of a rejected order");
+    tight_position += 10;
+    expect_position(session, TIGHT_INSTRUMENT, tight_position, "fill ahead of the reject");
+    if (env.model.next_fresh != handle) begin
+      szp_tb_log::error($sformatf("a rejected order moved the next fresh handle from %0d to %0d",
+                                  handle, env.model.next_fresh));
+    end
+
+    step($sformatf("session %0d: sell back, then the fill %0d own slots after the order",
+                   session, later));
+    env.send_report(session, naming(session, EXEC_FILL, rec, handle, 1, 10));
+    env.wait_quiet(4);
+    expect_flagged(1, "unattributed sell");
+    tight_position -= 10;
+    expect_position(session, TIGHT_INSTRUMENT, tight_position, "position back to zero");
+    rec = buy(session, TIGHT_INSTRUMENT, 10);
+    pair(session, rec, naming(session, EXEC_FILL, rec, handle, 0, 10), later, REASON_NONE,
+         "order ahead of the fill", txn);
+    expect_handle(txn, handle, "order ahead of the fill");
+    expect_flagged(0, "fill matched after the order");
+    tight_position += 10;
+    expect_position(session, TIGHT_INSTRUMENT, tight_position, "matched fill");
+    expect_order_state(txn, 0, 10, 0, "order filled in full");
+    expect_order(session, buy(session, TIGHT_INSTRUMENT, TIGHT_LONG - 9),
+                 REASON_POSITION_LONG_LIMIT, "one past max_long after the fill", txn);
+  endtask
+
+  // Partial fills from one to the given number of own slots after their orders, each checked
+  // against the flagged report count
+  task scan(int session, int slots);
+    order_rec_t rec;
+    szp_txn txn;
+    int handle;
+    logic [31:0] count;
+    string matched = "";
+    for (int offset = 1; offset <= slots; offset++) begin
+      handle = env.model.next_fresh;
+      rec = buy(session, INSTRUMENT, 10);
+      pair(session, rec, naming(session, EXEC_PARTIAL_FILL, rec, handle, 0, 1), offset,
+           REASON_NONE, $sformatf("order with a fill %0d own slots later", offset), txn);
+      env.wait_cycles(int'(LEDGER_STAGE) + 4);
+      env.read(REG_ANOMALY_COUNT, count);
+      matched = {matched, int'(count) == flagged ? " m" : " F"};
+      expect_flagged(0, $sformatf("fill %0d own slots after the order", offset));
+      report(session, EXEC_CANCELLED, txn);
+    end
+    step($sformatf("session %0d: fills 1 to %0d own slots after their orders, m matched, F flagged:%s",
+                   session, slots, matched));
+  endtask
+
+  task run();
+    szp_instrument_entry tight;
+    logic [31:0] count;
+    int scan_slots = 0;
+    // By default the later reports complete 32 cycles or more after their orders, as from a venue
+    // that has seen the forwarded order
+    later = (32 + env.num_sessions - 1) / env.num_sessions;
+    void'($value$plusargs("later=%d", later));
+    void'($value$plusargs("scan=%d", scan_slots));
+    venue_off();
+    bring_up(ACCOUNT_BASE + MAX_SESSIONS, 8);
+    tight = env.open_instrument();
+    tight.max_long = TIGHT_LONG;
+    env.stage_instrument(TIGHT_INSTRUMENT, tight);
+    env.commit_and_settle();
+    env.read(REG_ANOMALY_COUNT, count);
+    flagged = int'(count);
+    for (int session = 0; session < env.num_sessions; session++) begin
+      next_coid[session] = 64'h5100_0000 + (u64_t'(session) << 16);
+      if (scan_slots > 0) scan(session, scan_slots);
+      else run_session(session);
+    end
+    env.finish_checks();
+  endtask
+endclass
