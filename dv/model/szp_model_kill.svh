@@ -153,6 +153,10 @@ class szp_kill_model;
   longint resend_beats[MAX_SESSIONS][$];
   int resend_run[MAX_SESSIONS];
 
+  // Runs of cycles in which the audit FIFO can hold its high water, when no gate cancel starts
+  longint hold_from[$];
+  longint hold_to[$];
+
   // Every gate cancel seen on m_ord, for the mass cancel figures
   int wire_count;
   longint wire_last_beat;
@@ -210,6 +214,8 @@ class szp_kill_model;
     schedule_stale = 1;
     wire_count = 0;
     wire_last_beat = -1;
+    hold_from.delete();
+    hold_to.delete();
     for (int session = 0; session < MAX_SESSIONS; session++) begin
       waiting[session] = 0;
       drops[session].delete();
@@ -218,6 +224,26 @@ class szp_kill_model;
 
   function bit armed();
     return events.size() != 0;
+  endfunction
+
+  // Note a cycle of the audit hold
+  function void audit_hold(longint cycle);
+    if (hold_to.size() > 0 && hold_to[$] >= cycle - 1) begin
+      if (hold_to[$] < cycle) hold_to[$] = cycle;
+      return;
+    end
+    hold_from.push_back(cycle);
+    hold_to.push_back(cycle);
+  endfunction
+
+  // The timing bounds on gate cancels hold only while m_aud drains, because the audit hold stops
+  // every gate cancel from starting
+  function bit held_between(longint from, longint to);
+    for (int k = hold_from.size() - 1; k >= 0; k--) begin
+      if (hold_to[k] < from) return 0;
+      if (hold_from[k] <= to) return 1;
+    end
+    return 0;
   endfunction
 
   // Register writes
@@ -906,7 +932,8 @@ class szp_kill_model;
       if (resend_beats[session][k] > kill.write_cycle && resend_beats[session][k] < txn.first_beat)
         ahead_resends++;
     end
-    if (!kill.overlapped && txn.first_beat > kill.write_cycle + 320 +
+    if (!kill.overlapped && !held_between(kill.write_cycle, txn.first_beat) &&
+        txn.first_beat > kill.write_cycle + 320 +
         longint'(kill.sent[session] + ahead_resends) * cancel_gap[session]) begin
       model.error($sformatf(
                   "gate cancel %0d of %s on session %0d starts at Tk+%0d, later than Tk+320+(%0d+%0d)*%0d",
@@ -942,7 +969,8 @@ class szp_kill_model;
         break;
       end
     end
-    if (txn.first_beat > candidate.deadline + longint'(candidate.overtaken) * cancel_gap[txn.session]) begin
+    if (!held_between(candidate.trigger - LEDGER_STAGE - MAX_SESSIONS, txn.first_beat) &&
+        txn.first_beat > candidate.deadline + longint'(candidate.overtaken) * cancel_gap[txn.session]) begin
       model.error($sformatf(
                   "gate cancel for handle %0d sent again at cycle %0d, %0d cycles after the refusal at L=%0d, later than its bound of %0d",
                   out.handle, txn.first_beat, txn.first_beat - candidate.trigger, candidate.trigger,

@@ -105,6 +105,7 @@ class szp_tb_audit_monitor;
     commit_epochs.delete();
     pending_ledger.delete();
     drained = 0;
+    gate_cancels_seen = 0;
     written_bound = 0;
     commits_total = 0;
     next_sequence = 0;
@@ -216,8 +217,9 @@ class szp_tb_audit_monitor;
     written_bound--;
   endfunction
 
-  // Upper bound on the records held at the end of this cycle
-  function int occupancy_bound(longint cycle);
+  // Upper bound on the records held at the end of this cycle, given a bound on the gate cancel
+  // records written so far
+  function int occupancy_bound(longint cycle, int gate_written = 0);
     int occupancy;
     for (int index = pending_ledger.size() - 1; index >= 0; index--) begin
       if (pending_ledger[index] <= cycle + 2) begin
@@ -225,7 +227,8 @@ class szp_tb_audit_monitor;
         pending_ledger.delete(index);
       end
     end
-    occupancy = int'(written_bound + commits_total + gate_cancels_seen - drained);
+    if (gate_written < gate_cancels_seen) gate_written = gate_cancels_seen;
+    occupancy = int'(written_bound + commits_total + gate_written - drained);
     if (occupancy > peak) peak = occupancy;
     return occupancy;
   endfunction

@@ -167,11 +167,24 @@ class szp_tb_env;
     end
   endfunction
 
+  // Gate cancel records that can be in the audit FIFO. A gate cancel's record is written at its L,
+  // before the gate cancel is seen on m_ord, so the count seen there is raised by the four that
+  // each session's credits let wait between slot and first beat and the one that can be between
+  // its first and last beat.
+  function int gate_records_bound();
+    int bound = model.kill.wire_count;
+    if (model.kill.armed()) bound += 5 * num_sessions;
+    return bound;
+  endfunction
+
   // Check the audit stream, and let the inputs stall while the audit FIFO can be at its high water
   function void audit_step();
     board.audit.step(cycle);
-    if (board.audit.occupancy_bound(cycle) < board.audit.high_water) return;
-    if (model.kill.armed()) board.audit_full[cycle] = 1;
+    if (board.audit.occupancy_bound(cycle, gate_records_bound()) < board.audit.high_water) return;
+    if (model.kill.armed()) begin
+      board.audit_full[cycle] = 1;
+      model.kill.audit_hold(cycle);
+    end
     for (int session = 0; session < num_sessions; session++) begin
       if (order_inputs[session].stall_allowed_until < cycle + 2)
         order_inputs[session].stall_allowed_until = cycle + 2;
