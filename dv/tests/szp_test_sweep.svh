@@ -1,4 +1,4 @@
-// Reports that name a handle in the slot where a new order takes it
+// Records that meet on one order, handle or account in nearby slots
 
 // A report matches only an order whose new order reached the ledger stage in an earlier slot, and
 // the report of a slot takes effect before its order. A report that names the handle, generation
@@ -234,6 +234,249 @@ class szp_test_handle_same_slot extends szp_test_timed;
       if (scan_slots > 0) scan(session, scan_slots);
       else run_session(session);
     end
+    env.finish_checks();
+  endtask
+endclass
+
+// Two records that meet on one order, COID or account, the second from a few slots before the
+// first to a few past its ledger stage. Each case expects the outcome that the order of the two
+// slots decides. The cases across sessions run only in a build with more than one session.
+class szp_test_slot_probe extends szp_test_timed;
+  localparam int ACCOUNT = 6;
+  localparam int TIGHT_ACCOUNT = 7;
+  localparam longint PRICE = 1000;
+
+  int first;
+  int last;
+  string only;
+  string summary[string];
+  int flagged;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task flagged_since(output int added);
+    logic [31:0] count;
+    env.wait_cycles(int'(LEDGER_STAGE) + 4);
+    env.read(REG_ANOMALY_COUNT, count);
+    added = int'(count) - flagged;
+    flagged = int'(count);
+  endtask
+
+  // Offset in cycles of a record that comes the given number of own slots after another
+  function longint after(int slots);
+    return longint'(slots * env.num_sessions);
+  endfunction
+
+  // Resting order of 10 at PRICE, acknowledged
+  task rest(int account, output szp_txn order);
+    new_order(0, account, env.instrument_id(3), 0, 10, PRICE, REASON_NONE, "resting order", order);
+    if (order != null) report(0, EXEC_ACK, order);
+  endtask
+
+  // End an order at the venue, whatever its state
+  task close(szp_txn order);
+    if (order == null || order.on_reject_port) return;
+    report(0, EXEC_CANCELLED, order);
+  endtask
+
+  function void note(string probe, int offset, bit good);
+    if (!summary.exists(probe)) summary[probe] = "";
+    summary[probe] = {summary[probe], $sformatf(" %0d%s", offset, good ? "" : "!")};
+  endfunction
+
+  function longint slot_of(longint done_cycle, int session);
+    longint slot = done_cycle + 1;
+    while (slot % longint'(env.num_sessions) != longint'(session)) slot++;
+    return slot;
+  endfunction
+
+  task close_on(int session, szp_txn order);
+    if (order == null || order.on_reject_port) return;
+    report(session, EXEC_CANCELLED, order);
+  endtask
+
+  // Client record first, report the given own slots later, or the report first for a negative
+  // offset
+  task pair_at(order_rec_t rec, exec_rec_t report_rec, int offset, int reason, string what,
+               output szp_txn txn);
+    longint done = env.cycle + 60;
+    order_at(0, rec, done);
+    env.send_report(0, report_rec, 0, done + after(offset));
+    decision_of(0, rec, reason, what, txn);
+    env.wait_quiet(4);
+  endtask
+
+  task run_probe(string probe, int offset);
+    szp_txn order;
+    szp_txn other;
+    szp_txn txn;
+    order_rec_t rec;
+    int added;
+    int errors = szp_tb_log::errors;
+    bit across = probe inside {"order_after_order_cross", "order_after_fill_cross"};
+    string what = $sformatf("%s at %0d %s", probe, offset, across ? "cycles" : "own slots");
+    flagged_since(added);
+    case (probe)
+      // Client cancel after its new order, at least six cycles apart on one stream
+      "cancel_after_new": begin
+        u64_t coid;
+        longint done = env.cycle + 60;
+        if (after(offset) < 6) return;
+        rec = env.clients[0].new_order(ACCOUNT, env.instrument_id(3), 0, 10, PRICE, coid);
+        order_at(0, rec, done);
+        other = null;
+        begin
+          order_rec_t cancel = env.clients[0].make(TYPE_CANCEL, coid, ACCOUNT,
+                                                   env.instrument_id(3), 0, 0, 0);
+          order_at(0, cancel, done + after(offset));
+          decision_of(0, rec, REASON_NONE, {what, ", new order"}, order);
+          decision_of(0, cancel, REASON_NONE, {what, ", cancel"}, txn);
+        end
+        env.wait_quiet(4);
+        close(order);
+      end
+      // Partial fill of an order whose cancel is accepted
+      "fill_after_cancel": begin
+        rest(ACCOUNT, order);
+        pair_at(cancel_of(0, order), env.report_for(0, EXEC_PARTIAL_FILL, order, 4, PRICE),
+                offset, REASON_NONE, what, txn);
+        flagged_since(added);
+        if (added != 0) szp_tb_log::error($sformatf("%s: fill flagged", what));
+        close(order);
+      end
+      // Partial fill of an order whose raising replace is accepted
+      "fill_after_replace": begin
+        rest(ACCOUNT, order);
+        pair_at(replace_of(0, order, 20, PRICE), env.report_for(0, EXEC_PARTIAL_FILL, order, 4,
+                PRICE), offset, REASON_NONE, what, txn);
+        flagged_since(added);
+        if (added != 0) szp_tb_log::error($sformatf("%s: fill flagged", what));
+        close(order);
+      end
+      // Client cancel against the fill that ends the order
+      "cancel_after_fill": begin
+        rest(ACCOUNT, order);
+        pair_at(cancel_of(0, order), env.report_for(0, EXEC_FILL, order, 10, PRICE), -offset,
+                offset >= 0 ? REASON_UNKNOWN_ORDER : REASON_NONE, what, txn);
+        close(order);
+      end
+      // New order on the COID of an order that the venue cancels
+      "new_after_end": begin
+        order_rec_t out;
+        rest(ACCOUNT, order);
+        if (order == null) return;
+        out = order.out_image;
+        rec = env.clients[0].make(TYPE_NEW, out.coid, ACCOUNT, env.instrument_id(3), 0, 10, PRICE);
+        pair_at(rec, env.report_for(0, EXEC_CANCELLED, order), -offset,
+                offset >= 0 ? REASON_NONE : REASON_DUPLICATE_COID, what, txn);
+        close(txn);
+      end
+      // Lowering replace against a partial fill above the new quantity
+      "replace_after_fill": begin
+        rest(ACCOUNT, order);
+        pair_at(replace_of(0, order, 5, PRICE), env.report_for(0, EXEC_PARTIAL_FILL, order, 6,
+                PRICE), -offset, offset >= 0 ? REASON_QTY_BELOW_FILLED : REASON_NONE, what, txn);
+        close(order);
+      end
+      // New order of an account whose open buy notional a fill of another order releases
+      "new_after_fill": begin
+        u64_t coid;
+        rest(TIGHT_ACCOUNT, order);
+        rec = env.clients[0].new_order(TIGHT_ACCOUNT, env.instrument_id(4), 0, 8, PRICE, coid);
+        pair_at(rec, env.report_for(0, EXEC_PARTIAL_FILL, order, 4, PRICE), -offset,
+                offset >= 0 ? REASON_NONE : REASON_OPEN_BUY_LIMIT, what, txn);
+        close(order);
+        close(txn);
+      end
+      // Venue refusal of a cancel, which takes effect only 8 slots or more after the cancel
+      "refusal_after_cancel": begin
+        if (offset < 0) return;
+        rest(ACCOUNT, order);
+        pair_at(cancel_of(0, order), env.report_for(0, EXEC_CANCEL_REJECTED, order), offset,
+                REASON_NONE, what, txn);
+        flagged_since(added);
+        if (added != (offset >= 8 ? 0 : 1)) begin
+          szp_tb_log::error($sformatf("%s: %0d flagged reports", what, added));
+        end
+        close(order);
+      end
+      // New orders of one account on two sessions, the second completing the given cycles after
+      // the first, so that the one in the earlier slot takes the room and the other is refused
+      "order_after_order_cross": begin
+        u64_t coid;
+        order_rec_t second;
+        longint done = env.cycle + 60;
+        bit first_earlier;
+        if (env.num_sessions < 2) return;
+        rec = env.clients[0].new_order(TIGHT_ACCOUNT, env.instrument_id(3), 0, 10, PRICE, coid);
+        second = env.clients[1].new_order(TIGHT_ACCOUNT, env.instrument_id(4), 0, 8, PRICE, coid);
+        first_earlier = slot_of(done, 0) < slot_of(done + longint'(offset), 1);
+        order_at(0, rec, done);
+        order_at(1, second, done + longint'(offset));
+        decision_of(0, rec, first_earlier ? REASON_NONE : REASON_OPEN_BUY_LIMIT,
+                    {what, ", session 0"}, txn);
+        decision_of(1, second, first_earlier ? REASON_OPEN_BUY_LIMIT : REASON_NONE,
+                    {what, ", session 1"}, other);
+        env.wait_quiet(4);
+        close_on(0, txn);
+        close_on(1, other);
+      end
+      // Fill on session 0 that releases room, and a new order of its account on session 1
+      "order_after_fill_cross": begin
+        u64_t coid;
+        longint done;
+        bit fill_earlier;
+        if (env.num_sessions < 2) return;
+        rest(TIGHT_ACCOUNT, order);
+        rec = env.clients[1].new_order(TIGHT_ACCOUNT, env.instrument_id(4), 0, 8, PRICE, coid);
+        done = env.cycle + 60;
+        fill_earlier = slot_of(done, 0) < slot_of(done + longint'(offset), 1);
+        env.send_report(0, env.report_for(0, EXEC_PARTIAL_FILL, order, 4, PRICE), 0, done);
+        order_at(1, rec, done + longint'(offset));
+        decision_of(1, rec, fill_earlier ? REASON_NONE : REASON_OPEN_BUY_LIMIT, what, txn);
+        env.wait_quiet(4);
+        close(order);
+        close_on(1, txn);
+      end
+      default: szp_tb_log::error($sformatf("unknown probe %s", probe));
+    endcase
+    env.wait_quiet(4);
+    flagged_since(added);
+    note(probe, offset, szp_tb_log::errors == errors);
+  endtask
+
+  task run();
+    string probes[$] = '{"fill_after_cancel", "fill_after_replace", "cancel_after_fill",
+                         "new_after_end", "replace_after_fill", "new_after_fill",
+                         "refusal_after_cancel", "cancel_after_new", "order_after_order_cross",
+                         "order_after_fill_cross"};
+    szp_account_entry tight;
+    logic [31:0] count;
+    first = -3;
+    last = 14;
+    only = "";
+    void'($value$plusargs("first=%d", first));
+    void'($value$plusargs("last=%d", last));
+    void'($value$plusargs("probe=%s", only));
+    venue_off();
+    bring_up(8, 8);
+
+    // Room for the resting order and 4 more, so that a new order of 8 needs a fill of 4 first
+    tight = env.open_account();
+    tight.open_buy = 96'(14 * PRICE);
+    env.stage_account(TIGHT_ACCOUNT, tight);
+    env.commit_and_settle();
+    env.read(REG_ANOMALY_COUNT, count);
+    flagged = int'(count);
+
+    foreach (probes[k]) begin
+      if (only != "" && only != probes[k]) continue;
+      step($sformatf("%s from %0d to %0d own slots", probes[k], first, last));
+      for (int offset = first; offset <= last; offset++) run_probe(probes[k], offset);
+    end
+    foreach (summary[probe]) step($sformatf("%s offsets, ! with errors:%s", probe, summary[probe]));
     env.finish_checks();
   endtask
 endclass
