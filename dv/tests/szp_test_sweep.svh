@@ -390,14 +390,15 @@ class szp_test_slot_probe extends szp_test_timed;
         close(order);
         close(txn);
       end
-      // Venue refusal of a cancel, which takes effect only 8 slots or more after the cancel
+      // Venue refusal of a cancel, which takes effect only 8 slots (cycles) or more after the
+      // cancel
       "refusal_after_cancel": begin
         if (offset < 0) return;
         rest(ACCOUNT, order);
         pair_at(cancel_of(0, order), env.report_for(0, EXEC_CANCEL_REJECTED, order), offset,
                 REASON_NONE, what, txn);
         flagged_since(added);
-        if (added != (offset >= 8 ? 0 : 1)) begin
+        if (added != (after(offset) >= 8 ? 0 : 1)) begin
           szp_tb_log::error($sformatf("%s: %0d flagged reports", what, added));
         end
         close(order);
