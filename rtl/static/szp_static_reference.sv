@@ -52,6 +52,7 @@ module szp_static_reference
   logic [QUEUE_PTR_W-1:0] head;
   logic [QUEUE_PTR_W-1:0] tail;
   logic [QUEUE_PTR_W:0] count;
+  logic [QUEUE_PTR_W:0] waiting;
   update_t pending;
 
   logic [INDEX_W-1:0] sweep_index;
@@ -98,7 +99,10 @@ module szp_static_reference
     end
   end
 
-  assign hold = init_busy || count >= (QUEUE_PTR_W + 1)'(HOLD_LEVEL);
+  // Hold s_ref while two updates wait. An update already waits in the cycle it is pushed, before
+  // count includes it, so the push is added here.
+  assign waiting = count + (QUEUE_PTR_W + 1)'(push);
+  assign hold = init_busy || waiting >= (QUEUE_PTR_W + 1)'(HOLD_LEVEL);
 
   // Clear every row after reset
   always_ff @(posedge clk) begin

@@ -20,12 +20,27 @@ module szp_static_chk
   localparam int unsigned MAX_WAIT = 2 * MAX_SESSIONS;
 
   int unsigned blocked;
+  logic [2:0] queued;
+  logic [2:0] waiting;
 
   // Count cycles in which a queued update could not be written
   always_ff @(posedge clk) begin
     if (rst || reference_count == '0 || reference_write) blocked <= 0;
     else if (!init_busy) blocked <= blocked + 1;
   end
+
+  // Count updates from the cycle after their record completes up to their table write
+  always_ff @(posedge clk) begin
+    if (rst) queued <= '0;
+    else queued <= waiting - 3'(reference_write);
+  end
+
+  assign waiting = queued + 3'(reference_valid && reference_ok);
+
+  // Hold s_ref exactly while two updates wait, so a third never waits
+  assert property (@(posedge clk) disable iff (rst) waiting <= 3'd2);
+  assert property (@(posedge clk) disable iff (rst)
+      !init_busy |-> reference_hold == (waiting >= 3'd2));
 
   // Table writes and the order read share no cycle
   assert property (@(posedge clk) disable iff (rst) !(reference_write && reference_read));
