@@ -937,6 +937,45 @@ reason is registered for all four outcomes alike.
 The age of the reference price takes its low word at S+4 and its high word
 and compare at S+5.
 
+Reference prices
+~~~~~~~~~~~~~~~~
+
+The reference stream has its own ``szp_framer``, built for two-beat records
+and without sequence or session checks. The framed record is registered in
+cycle T_ref+1, where ``szp_static_reference`` takes it. A record that passed
+framing and names an instrument below ``NUM_INSTRUMENTS`` is pushed into a
+four-entry update queue with ``ptp_time`` of that cycle as its stamp. Any other
+record is dropped and counted in ``REF_DROP_COUNT``. From the cycle after its
+push, the head of the queue is written into the reference table in the first
+cycle in which no order reads the table. Orders read it at S+3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Reference path
+   * - T_ref
+     - Last beat accepted on ``s_ref``
+   * - T_ref+1
+     - Record registered, update pushed and stamped, and it waits from here
+   * - W
+     - Head of the queue written, in a cycle without an order read at S+3
+
+``szp_static_reference`` drives the framer's hold while two updates wait. It
+adds the update being pushed to the count of the queue, because an update
+already waits in its push cycle, before the queue count includes it.
+``s_ref_tready`` therefore drops in the cycle T_ref+1 of a second update and
+rises in the cycle after the older update is written, unless a hold of record
+framing keeps it low. A record completes only while ``s_ref_tready`` is high,
+when at most one update waits, so a third update never waits and the queue
+uses at most two of its four entries.
+
+During the initialization sweep the table is cleared one row a cycle and
+``s_ref`` is held for the whole sweep. ``szp_static_chk`` counts the waiting
+updates on its own from the framed records and the table writes. It asserts
+that the hold follows that count exactly after the sweep and that the count
+never exceeds two.
+
 Rate buckets
 ------------
 
