@@ -30,6 +30,7 @@ rtl/sva/szp_lookup_chk.sv
 rtl/sva/szp_kill_chk.sv
 rtl/sva/szp_kill_sweep_chk.sv
 rtl/sva/szp_gate_hold_chk.sv
+rtl/sva/szp_gate_reference_chk.sv
 // Cover points of the test plan
 rtl/sva/szp_cover_gate.sv
 rtl/sva/szp_cover_exec.sv

@@ -4,7 +4,8 @@ module szp_framer
   import szp_pkg::*;
 #(
     parameter int unsigned KIND = FRAMER_ORDER,
-    parameter int unsigned SESSION = 0
+    parameter int unsigned SESSION = 0,
+    parameter int unsigned NUM_INSTRUMENTS = 1
 ) (
     input  logic                           clk,
     input  logic                           rst,
@@ -16,7 +17,9 @@ module szp_framer
     input  logic                           s_tlast,
     input  logic             [EPOCH_W-1:0] epoch,
            szp_rec_if.framer               out,
-    output logic             [  SEQ_W-1:0] expected_seq
+    output logic             [  SEQ_W-1:0] expected_seq,
+    // Table writes are counted by the reference kind only, so other kinds leave this open
+    input  logic                           update_written = 1'b0
 );
 
   localparam int unsigned BEATS = (KIND == FRAMER_REFERENCE) ? REF_BEATS : RECORD_BEATS;
@@ -26,6 +29,7 @@ module szp_framer
   localparam logic [AGE_W-1:0] SPACING = AGE_W'(RECORD_SPACING);
   localparam bit SEQUENCED = (KIND != FRAMER_REFERENCE);
   localparam logic [7:0] SESSION_VALUE = 8'(SESSION);
+  localparam int unsigned HOLD_LEVEL = 2;
 
   if (KIND > FRAMER_REFERENCE) begin : g_bad_kind
     $error("szp_framer: unknown KIND %0d", KIND);
@@ -41,6 +45,8 @@ module szp_framer
 
   logic                                   end_block;
   logic                                   short_block;
+  logic                                   update;
+  logic                                   update_block;
   logic                                   accept;
   logic                                   take;
   logic                                   at_last_beat;
@@ -72,7 +78,7 @@ module szp_framer
   // 6 cycles old, so records complete at most once every 6 cycles.
   assign end_block = (s_tlast || (at_last_beat && !discard)) && (tlast_age < SPACING);
   assign short_block = short_wait && (first_age < SPACING);
-  assign s_tready = !rst && !hold && !end_block && !short_block;
+  assign s_tready = !rst && !hold && !end_block && !short_block && !update_block;
   assign accept = s_tvalid && s_tready;
   assign take = accept && !discard;
 
@@ -230,5 +236,44 @@ module szp_framer
   end
 
   assign out.rec = beats_q;
+
+  // Count waiting reference updates
+  if (KIND == FRAMER_REFERENCE) begin : g_updates
+    logic index_bad;
+    logic [1:0] queued;
+    logic [1:0] waiting;
+
+    // Check the instrument index on beat 0
+    always_ff @(posedge clk) begin
+      if (take && beat == '0) begin
+        index_bad <= s_tdata[63:32] >= 32'(NUM_INSTRUMENTS);
+      end
+    end
+
+    // Flag an update alongside the framed record
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        update <= 1'b0;
+      end else begin
+        update <= complete && reason_now == REASON_NONE && !index_bad;
+      end
+    end
+
+    // An update waits from the cycle it is presented until the static unit writes it into the
+    // table, so the presented update is added to the queued ones.
+    assign waiting = queued + 2'(update);
+    assign update_block = waiting >= 2'(HOLD_LEVEL);
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        queued <= '0;
+      end else begin
+        queued <= waiting - 2'(update_written);
+      end
+    end
+  end else begin : g_no_updates
+    assign update = 1'b0;
+    assign update_block = 1'b0;
+  end
 
 endmodule

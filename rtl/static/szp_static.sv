@@ -16,7 +16,7 @@ module szp_static
     input logic [TIMESTAMP_W-1:0] ptp_time,
 
     szp_verdict_if.checker_port verdict,
-    output logic reference_hold,
+    output logic reference_written,
     output logic [31:0] reference_dropped,
     output logic init_busy
 );
@@ -137,7 +137,7 @@ module szp_static
       .read_valid(reference_valid),
       .read_stamp(reference_stamp),
       .read_price(reference_price),
-      .hold(reference_hold),
+      .written(reference_written),
       .dropped(reference_dropped),
       .init_busy(init_busy)
   );

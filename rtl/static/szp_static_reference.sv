@@ -18,13 +18,12 @@ module szp_static_reference
     output logic [TIMESTAMP_W-1:0] read_stamp,
     output logic [PRICE_W-1:0] read_price,
 
-    output logic hold,
+    output logic written,
     output logic [31:0] dropped,
     output logic init_busy
 );
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned HOLD_LEVEL = 2;
 
   typedef struct packed {
     logic valid;
@@ -52,7 +51,6 @@ module szp_static_reference
   logic [QUEUE_PTR_W-1:0] head;
   logic [QUEUE_PTR_W-1:0] tail;
   logic [QUEUE_PTR_W:0] count;
-  logic [QUEUE_PTR_W:0] waiting;
   update_t pending;
 
   logic [INDEX_W-1:0] sweep_index;
@@ -99,10 +97,8 @@ module szp_static_reference
     end
   end
 
-  // Hold s_ref while two updates wait. An update already waits in the cycle it is pushed, before
-  // count includes it, so the push is added here.
-  assign waiting = count + (QUEUE_PTR_W + 1)'(push);
-  assign hold = init_busy || waiting >= (QUEUE_PTR_W + 1)'(HOLD_LEVEL);
+  // Report each table write to the reference framer, which counts the waiting updates
+  assign written = pop;
 
   // Clear every row after reset
   always_ff @(posedge clk) begin

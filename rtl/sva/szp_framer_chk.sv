@@ -3,7 +3,8 @@
 module szp_framer_chk
   import szp_pkg::*;
 #(
-    parameter int unsigned KIND = FRAMER_ORDER
+    parameter int unsigned KIND = FRAMER_ORDER,
+    parameter int unsigned NUM_INSTRUMENTS = 1
 ) (
     input logic               clk,
     input logic               rst,
@@ -14,7 +15,16 @@ module szp_framer_chk
     input logic               complete,
     input logic               out_valid,
     input logic [STAMP_W-1:0] out_launch,
-    input logic [  SEQ_W-1:0] expected_seq
+    input logic [  SEQ_W-1:0] expected_seq,
+    // Only the reference kind counts updates
+    /* verilator lint_off UNUSEDSIGNAL */
+    input reason_e            out_reason,
+    input logic [       31:0] out_index,
+    input logic               end_block,
+    input logic               short_block,
+    input logic               out_update,
+    input logic               update_written
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   logic        [STAMP_W-1:0] cycle;
@@ -86,10 +96,39 @@ module szp_framer_chk
     else $error("szp_framer_chk: reference stream changed its sequence number");
   end
 
+  // Check the reference hold against a count kept from the framed records
+  if (KIND == FRAMER_REFERENCE) begin : g_updates
+    logic update;
+    logic [2:0] queued;
+    logic [2:0] waiting;
+
+    assign update = out_valid && out_reason == REASON_NONE && out_index < 32'(NUM_INSTRUMENTS);
+    assign waiting = queued + 3'(update);
+
+    always_ff @(posedge clk) begin
+      if (rst) queued <= '0;
+      else queued <= waiting - 3'(update_written);
+    end
+
+    assert property (@(posedge clk) disable iff (rst) out_update == update)
+    else $error("szp_framer_chk: update flag %b, record says %b", out_update, update);
+
+    assert property (@(posedge clk) disable iff (rst) update_written |-> queued != '0)
+    else $error("szp_framer_chk: table write with no update queued");
+
+    assert property (@(posedge clk) disable iff (rst) waiting <= 3'd2)
+    else $error("szp_framer_chk: %0d reference updates wait", waiting);
+
+    assert property (@(posedge clk) disable iff (rst)
+        s_tready == (!hold && !end_block && !short_block && waiting < 3'd2))
+    else $error("szp_framer_chk: s_ref tready %b with %0d updates waiting", s_tready, waiting);
+  end
+
 endmodule
 
 bind szp_framer szp_framer_chk #(
-    .KIND(KIND)
+    .KIND(KIND),
+    .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
 ) u_framer_chk (
     .clk         (clk),
     .rst         (rst),
@@ -100,5 +139,11 @@ bind szp_framer szp_framer_chk #(
     .complete    (complete),
     .out_valid   (out.valid),
     .out_launch  (out.launch),
-    .expected_seq(expected_seq)
+    .expected_seq(expected_seq),
+    .out_reason  (out.reason),
+    .out_index   (out.rec[63:32]),
+    .end_block   (end_block),
+    .short_block (short_block),
+    .out_update  (update),
+    .update_written(update_written)
 );

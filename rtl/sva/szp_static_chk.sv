@@ -6,7 +6,6 @@ module szp_static_chk
     input logic clk,
     input logic rst,
     input logic init_busy,
-    input logic reference_hold,
     input logic reference_valid,
     input logic reference_push,
     input logic reference_drop,
@@ -37,10 +36,8 @@ module szp_static_chk
 
   assign waiting = queued + 3'(reference_valid && reference_ok);
 
-  // Hold s_ref exactly while two updates wait, so a third never waits
+  // Check that a third update never waits
   assert property (@(posedge clk) disable iff (rst) waiting <= 3'd2);
-  assert property (@(posedge clk) disable iff (rst)
-      !init_busy |-> reference_hold == (waiting >= 3'd2));
 
   // Table writes and the order read share no cycle
   assert property (@(posedge clk) disable iff (rst) !(reference_write && reference_read));
@@ -54,8 +51,7 @@ module szp_static_chk
   assert property (@(posedge clk) disable iff (rst) reference_count <= 3'(QUEUE_DEPTH));
   assert property (@(posedge clk) disable iff (rst) !(reference_push && reference_drop));
 
-  // Hold covers the sweep, and the sweep runs once per reset
-  assert property (@(posedge clk) disable iff (rst) init_busy |-> reference_hold);
+  // The sweep runs once per reset
   assert property (@(posedge clk) disable iff (rst) !init_busy |=> !init_busy);
   assert property (@(posedge clk) disable iff (rst) init_busy |-> !reference_read);
 
@@ -69,7 +65,6 @@ bind szp_static szp_static_chk u_static_chk (
     .clk(clk),
     .rst(rst),
     .init_busy(init_busy),
-    .reference_hold(reference_hold),
     .reference_valid(reference.valid),
     .reference_push(u_reference.push),
     .reference_drop(u_reference.incoming_drop),

@@ -85,7 +85,7 @@ module szp_gate #(
   logic [NUM_SESSIONS-1:0][SEQ_W-1:0] order_sequence;
   logic [NUM_SESSIONS-1:0][SEQ_W-1:0] execution_sequence;
   logic [NUM_SESSIONS-1:0] order_framed;
-  logic reference_hold;
+  logic reference_written;
   logic [NUM_SESSIONS-1:0] kill_hold;
   logic [NUM_SESSIONS-1:0] kill_report_hold;
   logic [3:0] kill_accounts_waiting;
@@ -298,11 +298,12 @@ module szp_gate #(
 
   szp_framer #(
       .KIND(FRAMER_REFERENCE),
-      .SESSION(0)
+      .SESSION(0),
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
   ) u_reference_framer (
       .clk(clk),
       .rst(rst),
-      .hold(config_busy | reference_hold),
+      .hold(config_busy | static_busy),
       .s_tvalid(s_ref_tvalid),
       .s_tready(s_ref_tready),
       .s_tdata(s_ref_tdata),
@@ -310,7 +311,8 @@ module szp_gate #(
       .s_tlast(s_ref_tlast),
       .epoch(epoch),
       .out(ref_rec),
-      .expected_seq()
+      .expected_seq(),
+      .update_written(reference_written)
   );
 
   // Slot issue
@@ -356,7 +358,7 @@ module szp_gate #(
       .reference(ref_rec),
       .ptp_time(ptp_time),
       .verdict(static_verdict),
-      .reference_hold(reference_hold),
+      .reference_written(reference_written),
       .reference_dropped(reference_dropped),
       .init_busy(static_busy)
   );

@@ -10,6 +10,7 @@ module tb_szp_framer;
   localparam int ORDER_SESSION = 2;
   localparam int EXECUTION_SESSION = 1;
   localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int REF_INSTRUMENTS = 4096;
 
   typedef struct {
     logic [BEAT_W-1:0] data;
@@ -39,6 +40,8 @@ module tb_szp_framer;
     int completions[$];
     int outputs;
     int reasons[int];
+    int update_at;
+    int queued;
 
     function new(int stream_kind, int stream_session);
       kind = stream_kind;
@@ -54,10 +57,19 @@ module tb_szp_framer;
       discard = 0;
       expected_seq = 1;
       received.delete();
+      update_at = -1000;
+      queued = 0;
+    endfunction
+
+    // Count reference updates from the cycle they are presented until their table write
+    function void settle(int cycle, bit written);
+      if (update_at == cycle) queued++;
+      if (written) queued--;
     endfunction
 
     function bit ready(int cycle, bit hold, bit last);
       if (hold) return 0;
+      if (kind == REFERENCE && queued + ((update_at == cycle) ? 1 : 0) >= 2) return 0;
       if ((last || (!discard && received.size() == beats_per_record - 1)) &&
           cycle - last_tlast < RECORD_SPACING) begin
         return 0;
@@ -122,6 +134,10 @@ module tb_szp_framer;
       foreach (received[index]) item.rec[BEAT_W*index+:BEAT_W] = received[index].data;
       item.launch = STAMP_W'(cycle + DECISION_LATENCY);
       item.epoch  = epoch;
+      if (kind == REFERENCE && item.reason == REASON_NONE &&
+          received[0].data[63:32] < 32'(REF_INSTRUMENTS)) begin
+        update_at = cycle + 1;
+      end
       if (kind != REFERENCE && (item.reason == REASON_NONE || item.reason == REASON_BAD_FIELD)) begin
         expected_seq++;
       end
@@ -153,6 +169,7 @@ module tb_szp_framer;
   logic [  SEQ_W-1:0]             ord_seq;
   logic [  SEQ_W-1:0]             exe_seq;
   logic [  SEQ_W-1:0]             ref_seq;
+  logic                           ref_written;
 
   szp_rec_if ord_out (.clk(clk));
   szp_rec_if exe_out (.clk(clk));
@@ -193,8 +210,9 @@ module tb_szp_framer;
   );
 
   szp_framer #(
-      .KIND   (REFERENCE),
-      .SESSION(0)
+      .KIND           (REFERENCE),
+      .SESSION        (0),
+      .NUM_INSTRUMENTS(REF_INSTRUMENTS)
   ) u_ref (
       .clk         (clk),
       .rst         (rst),
@@ -206,7 +224,8 @@ module tb_szp_framer;
       .s_tlast     (s_tlast[REFERENCE]),
       .epoch       (epoch),
       .out         (ref_out),
-      .expected_seq(ref_seq)
+      .expected_seq(ref_seq),
+      .update_written(ref_written)
   );
 
   // Test settings
@@ -269,6 +288,12 @@ module tb_szp_framer;
       end
       default: begin
         beats[0][7:0] = TYPE_REFERENCE;
+        case ($urandom_range(3))
+          0: beats[0][63:32] = 32'(REF_INSTRUMENTS) + $urandom_range(1);
+          1: beats[0][63:32] = 32'(REF_INSTRUMENTS) - 1;
+          2: ;
+          default: beats[0][63:32] = $urandom_range(REF_INSTRUMENTS - 1);
+        endcase
       end
     endcase
 
@@ -455,6 +480,7 @@ module tb_szp_framer;
     first_cycle_beats = 0;
     rst = 1'b1;
     hold = '0;
+    ref_written = 1'b0;
     s_tvalid = '0;
     s_tdata = '0;
     s_tkeep = '0;
@@ -494,6 +520,9 @@ module tb_szp_framer;
         hold[stream] = (chance(percent_hold) != 0) && !start_after_reset;
       end
       epoch = {$urandom(), $urandom()};
+
+      // Write queued reference updates into a table that is free half of the time
+      ref_written = !rst && model[REFERENCE].queued > 0 && chance(50) != 0;
 
       // Drive beats; a source that saw reset either drops its record or carries on
       for (int stream = 0; stream < STREAMS; stream++) begin
@@ -582,6 +611,7 @@ module tb_szp_framer;
         consumed[stream] = accept;
         dropped[stream]  = rst;
       end
+      if (!rst) model[REFERENCE].settle(cycle, ref_written);
       start_after_reset = 0;
       cycle = rst ? 0 : cycle + 1;
 

@@ -41,7 +41,7 @@ module tb_static #(
   logic clk;
   logic rst = 1'b1;
   logic [TIMESTAMP_W-1:0] ptp_time = '0;
-  logic reference_hold;
+  logic reference_written;
   logic [31:0] reference_dropped;
   logic init_busy;
 
@@ -69,7 +69,7 @@ module tb_static #(
       .reference(reference),
       .ptp_time(ptp_time),
       .verdict(verdict),
-      .reference_hold(reference_hold),
+      .reference_written(reference_written),
       .reference_dropped(reference_dropped),
       .init_busy(init_busy)
   );
@@ -113,6 +113,7 @@ module tb_static #(
   int last_max;
 
   logic reference_pending;
+  int reference_queued;
   ref_rec_t reference_next;
   reason_e reference_next_reason;
   int last_reference;
@@ -470,6 +471,7 @@ module tb_static #(
     last_min = -1000;
     last_max = -1000;
     reference_pending = 1'b0;
+    reference_queued = 0;
     force_reference = 1'b0;
     expected_dropped = 0;
   endtask
@@ -624,6 +626,7 @@ module tb_static #(
 
   // Drive one cycle of traffic
   task automatic drive_cycle(input bit traffic, input bit burst_references);
+    int presented;
     order_t order;
     request_t request;
     global_limits_t global_entry;
@@ -664,15 +667,18 @@ module tb_static #(
       global_limits.rd_data = global_entry;
     end
 
-    // Reference framer: valid the cycle after its last beat
+    // Reference framer: valid the cycle after its last beat, held while two updates wait
+    presented = 0;
     if (reference_pending) begin
       reference.valid = 1'b1;
       reference.rec = reference_next;
       reference.reason = reference_next_reason;
+      presented = reference_next_reason == REASON_NONE
+          && reference_next.instrument_index < 32'(NUM_INSTRUMENTS);
       accept_reference(cycle);
       reference_pending = 1'b0;
     end
-    if (traffic && !reference_hold && cycle - last_reference >= reference_spacing
+    if (traffic && reference_queued + presented < 2 && cycle - last_reference >= reference_spacing
         && (force_reference || $urandom_range(
             0, burst_references ? 0 : 7
         ) == 0)) begin
@@ -681,6 +687,11 @@ module tb_static #(
       reference_pending = 1'b1;
       last_reference = cycle;
     end
+    if (reference_written && reference_queued == 0) begin
+      $display("ERROR cycle %0d: table write with no update queued", cycle);
+      errors++;
+    end
+    reference_queued = reference_queued + presented - int'(reference_written);
 
     // Order completions per session
     if (traffic) begin
