@@ -961,20 +961,61 @@ cycle in which no order reads the table. Orders read it at S+3.
    * - W
      - Head of the queue written, in a cycle without an order read at S+3
 
-``szp_static_reference`` drives the framer's hold while two updates wait. It
-adds the update being pushed to the count of the queue, because an update
-already waits in its push cycle, before the queue count includes it.
-``s_ref_tready`` therefore drops in the cycle T_ref+1 of a second update and
-rises in the cycle after the older update is written, unless a hold of record
-framing keeps it low. A record completes only while ``s_ref_tready`` is high,
-when at most one update waits, so a third update never waits and the queue
-uses at most two of its four entries.
+The reference framer holds ``s_ref`` on its own count of waiting updates, so
+``s_ref_tready`` depends only on framer registers and on registered signals of
+the static unit. At beat 0 the framer compares ``instrument_index`` with its
+``NUM_INSTRUMENTS`` parameter, and at completion it registers an update flag
+next to the framed record, the same test by which ``szp_static_reference``
+pushes. The flag is high in cycle T_ref+1, and the count adds it because an
+update already waits in its push cycle, before the queue count includes it.
+The static unit sends ``reference_written`` in every cycle W, which only
+decrements the framer's count register. The pulse is decoded from the queue
+count, ``init_busy`` and the order read at S+3, all registers, so a path
+crosses one unit boundary in a cycle. During the sweep the framer is held by
+the static unit's ``init_busy``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Unit
+     - Meaning
+   * - ``update``
+     - ``szp_framer``
+     - The framed record is an update, high with ``out.valid``
+   * - ``queued``
+     - ``szp_framer``
+     - Updates presented before this cycle and not yet written
+   * - ``update_written``
+     - ``szp_framer`` input
+     - Table write W of the oldest update, from ``szp_static_reference``
+
+``s_ref_tready`` is low while ``queued`` plus ``update`` is two or more. It
+therefore drops in the cycle T_ref+1 of a second update and rises in the cycle
+after the older update is written, unless a hold of record framing keeps it
+low. A record completes only while ``s_ref_tready`` is high, when at most one
+update waits, so a third update never waits and the queue uses at most two of
+its four entries. The order and execution framers have no such count.
 
 During the initialization sweep the table is cleared one row a cycle and
-``s_ref`` is held for the whole sweep. ``szp_static_chk`` counts the waiting
-updates on its own from the framed records and the table writes. It asserts
-that the hold follows that count exactly after the sweep and that the count
-never exceeds two.
+``s_ref`` is held for the whole sweep. Three checkers cover the hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Assertions
+   * - ``szp_framer_chk``
+     - Keeps its own count from the framed record and ``update_written``. The
+       update flag matches the record, no write comes with nothing queued, at
+       most two updates wait, and ``s_tready`` follows the count exactly
+   * - ``szp_static_chk``
+     - Counts the waiting updates from the framed records and the table
+       writes, and asserts that the count never exceeds two
+   * - ``szp_gate_reference_chk``
+     - The framer's count equals the queue count plus a push in flight, so the
+       two copies cannot drift, ``s_ref`` is held during the sweep, and after
+       it the hold follows the queue exactly
 
 Rate buckets
 ------------
