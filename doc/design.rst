@@ -937,6 +937,86 @@ reason is registered for all four outcomes alike.
 The age of the reference price takes its low word at S+4 and its high word
 and compare at S+5.
 
+Reference prices
+~~~~~~~~~~~~~~~~
+
+The reference stream has its own ``szp_framer``, built for two-beat records
+and without sequence or session checks. The framed record is registered in
+cycle T_ref+1, where ``szp_static_reference`` takes it. A record that passed
+framing and names an instrument below ``NUM_INSTRUMENTS`` is pushed into a
+four-entry update queue with ``ptp_time`` of that cycle as its stamp. Any other
+record is dropped and counted in ``REF_DROP_COUNT``. From the cycle after its
+push, the head of the queue is written into the reference table in the first
+cycle in which no order reads the table. Orders read it at S+3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Reference path
+   * - T_ref
+     - Last beat accepted on ``s_ref``
+   * - T_ref+1
+     - Record registered, update pushed and stamped, and it waits from here
+   * - W
+     - Head of the queue written, in a cycle without an order read at S+3
+
+The reference framer holds ``s_ref`` on its own count of waiting updates, so
+``s_ref_tready`` depends only on framer registers and on registered signals of
+the static unit. At beat 0 the framer compares ``instrument_index`` with its
+``NUM_INSTRUMENTS`` parameter, and at completion it registers an update flag
+next to the framed record, the same test by which ``szp_static_reference``
+pushes. The flag is high in cycle T_ref+1, and the count adds it because an
+update already waits in its push cycle, before the queue count includes it.
+The static unit sends ``reference_written`` in every cycle W, which only
+decrements the framer's count register. The pulse is decoded from the queue
+count, ``init_busy`` and the order read at S+3, all registers, so a path
+crosses one unit boundary in a cycle. During the sweep the framer is held by
+the static unit's ``init_busy``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Unit
+     - Meaning
+   * - ``update``
+     - ``szp_framer``
+     - The framed record is an update, high with ``out.valid``
+   * - ``queued``
+     - ``szp_framer``
+     - Updates presented before this cycle and not yet written
+   * - ``update_written``
+     - ``szp_framer`` input
+     - Table write W of the oldest update, from ``szp_static_reference``
+
+``s_ref_tready`` is low while ``queued`` plus ``update`` is two or more. It
+therefore drops in the cycle T_ref+1 of a second update and rises in the cycle
+after the older update is written, unless a hold of record framing keeps it
+low. A record completes only while ``s_ref_tready`` is high, when at most one
+update waits, so a third update never waits and the queue uses at most two of
+its four entries. The order and execution framers have no such count.
+
+During the initialization sweep the table is cleared one row a cycle and
+``s_ref`` is held for the whole sweep. Three checkers cover the hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Assertions
+   * - ``szp_framer_chk``
+     - Keeps its own count from the framed record and ``update_written``. The
+       update flag matches the record, no write comes with nothing queued, at
+       most two updates wait, and ``s_tready`` follows the count exactly
+   * - ``szp_static_chk``
+     - Counts the waiting updates from the framed records and the table
+       writes, and asserts that the count never exceeds two
+   * - ``szp_gate_reference_chk``
+     - The framer's count equals the queue count plus a push in flight, so the
+       two copies cannot drift, ``s_ref`` is held during the sweep, and after
+       it the hold follows the queue exactly
+
 Rate buckets
 ------------
 

@@ -167,11 +167,24 @@ class szp_tb_env;
     end
   endfunction
 
+  // Gate cancel records that can be in the audit FIFO. A gate cancel's record is written at its L,
+  // before the gate cancel is seen on m_ord, so the count seen there is raised by the four that
+  // each session's credits let wait between slot and first beat and the one that can be between
+  // its first and last beat.
+  function int gate_records_bound();
+    int bound = model.kill.wire_count;
+    if (model.kill.armed()) bound += 5 * num_sessions;
+    return bound;
+  endfunction
+
   // Check the audit stream, and let the inputs stall while the audit FIFO can be at its high water
   function void audit_step();
     board.audit.step(cycle);
-    if (board.audit.occupancy_bound(cycle) < board.audit.high_water) return;
-    if (model.kill.armed()) board.audit_full[cycle] = 1;
+    if (board.audit.occupancy_bound(cycle, gate_records_bound()) < board.audit.high_water) return;
+    if (model.kill.armed()) begin
+      board.audit_full[cycle] = 1;
+      model.kill.audit_hold(cycle);
+    end
     for (int session = 0; session < num_sessions; session++) begin
       if (order_inputs[session].stall_allowed_until < cycle + 2)
         order_inputs[session].stall_allowed_until = cycle + 2;
@@ -557,13 +570,16 @@ class szp_tb_env;
     exec_drivers[session].send(packet);
   endfunction
 
-  function void send_reference(int index, longint price, bit clear = 0);
+  function void send_reference(int index, longint price, bit clear = 0, longint done_cycle = -1);
     ref_rec_t rec = '0;
+    szp_tb_packet packet;
     rec.msg_type = TYPE_REFERENCE;
     rec.flags[REF_FLAG_CLEAR] = clear;
     rec.instrument_index = 32'(index);
     rec.price = price;
-    reference_driver.send(szp_tb_packet::from_reference(rec));
+    packet = szp_tb_packet::from_reference(rec);
+    packet.done_cycle_target = done_cycle;
+    reference_driver.send(packet);
   endfunction
 
   // Wait until every record is sent, decided and applied
@@ -917,6 +933,8 @@ class szp_tb_env;
     $display("s_ref stalls: %0d cycles judged, %0d under a framing hold, %0d with two updates waiting, %0d against the hold rule",
              reference_input.stalls_judged, reference_input.stalls_framing,
              reference_input.stalls_waiting, reference_input.illegal_stalls);
+    $display("s_ref holds with two updates waiting: %0d runs, longest %0d cycles",
+             reference_input.hold_runs, reference_input.hold_longest);
     $display("register reads checked: %0d of write-only registers, %0d of KILL_SESSION, %0d of STATUS",
              model.registers.write_only_reads, model.registers.kill_session_reads,
              model.registers.status_reads);

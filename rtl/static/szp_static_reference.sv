@@ -18,13 +18,12 @@ module szp_static_reference
     output logic [TIMESTAMP_W-1:0] read_stamp,
     output logic [PRICE_W-1:0] read_price,
 
-    output logic hold,
+    output logic written,
     output logic [31:0] dropped,
     output logic init_busy
 );
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned HOLD_LEVEL = 2;
 
   typedef struct packed {
     logic valid;
@@ -98,7 +97,8 @@ module szp_static_reference
     end
   end
 
-  assign hold = init_busy || count >= (QUEUE_PTR_W + 1)'(HOLD_LEVEL);
+  // Report each table write to the reference framer, which counts the waiting updates
+  assign written = pop;
 
   // Clear every row after reset
   always_ff @(posedge clk) begin

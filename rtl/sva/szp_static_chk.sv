@@ -6,7 +6,6 @@ module szp_static_chk
     input logic clk,
     input logic rst,
     input logic init_busy,
-    input logic reference_hold,
     input logic reference_valid,
     input logic reference_push,
     input logic reference_drop,
@@ -20,12 +19,25 @@ module szp_static_chk
   localparam int unsigned MAX_WAIT = 2 * MAX_SESSIONS;
 
   int unsigned blocked;
+  logic [2:0] queued;
+  logic [2:0] waiting;
 
   // Count cycles in which a queued update could not be written
   always_ff @(posedge clk) begin
     if (rst || reference_count == '0 || reference_write) blocked <= 0;
     else if (!init_busy) blocked <= blocked + 1;
   end
+
+  // Count updates from the cycle after their record completes up to their table write
+  always_ff @(posedge clk) begin
+    if (rst) queued <= '0;
+    else queued <= waiting - 3'(reference_write);
+  end
+
+  assign waiting = queued + 3'(reference_valid && reference_ok);
+
+  // Check that a third update never waits
+  assert property (@(posedge clk) disable iff (rst) waiting <= 3'd2);
 
   // Table writes and the order read share no cycle
   assert property (@(posedge clk) disable iff (rst) !(reference_write && reference_read));
@@ -39,8 +51,7 @@ module szp_static_chk
   assert property (@(posedge clk) disable iff (rst) reference_count <= 3'(QUEUE_DEPTH));
   assert property (@(posedge clk) disable iff (rst) !(reference_push && reference_drop));
 
-  // Hold covers the sweep, and the sweep runs once per reset
-  assert property (@(posedge clk) disable iff (rst) init_busy |-> reference_hold);
+  // The sweep runs once per reset
   assert property (@(posedge clk) disable iff (rst) !init_busy |=> !init_busy);
   assert property (@(posedge clk) disable iff (rst) init_busy |-> !reference_read);
 
@@ -54,7 +65,6 @@ bind szp_static szp_static_chk u_static_chk (
     .clk(clk),
     .rst(rst),
     .init_busy(init_busy),
-    .reference_hold(reference_hold),
     .reference_valid(reference.valid),
     .reference_push(u_reference.push),
     .reference_drop(u_reference.incoming_drop),
