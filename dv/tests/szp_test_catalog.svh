@@ -271,6 +271,10 @@ class szp_test_catalog;
         szp_test_positions_churn test = new(env);
         return test;
       end
+      "read_ahead": begin
+        szp_test_read_ahead test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction
