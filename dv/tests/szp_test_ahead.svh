@@ -547,6 +547,92 @@ class szp_test_read_ahead extends szp_test_timed;
     end
   endtask
 
+  // Random traffic whose new orders take the COIDs of the row, live or not, with a venue that
+  // answers within a few slots, so that COIDs end and are taken again at every distance
+  task mixed_traffic(int records);
+    int sessions = env.num_sessions;
+    u64_t sent[MAX_SESSIONS][$];
+    int again = 0;
+    step($sformatf("%0d random records per session on the COIDs of the row", records));
+    for (int session = 0; session < sessions; session++) begin
+      szp_tb_client client = env.clients[session];
+      szp_tb_venue venue = env.venues[session];
+      venue.enabled = 1;
+      venue.delay_min = 4;
+      venue.delay_max = 24;
+      venue.reject_percent = 10;
+      venue.fill_percent = 80;
+      venue.partial_percent = 30;
+      venue.unsolicited_percent = 100;
+      client.cancel_percent = 15;
+      client.replace_percent = 10;
+      client.duplicate_percent = 0;
+      client.bad_field_percent = 0;
+      client.quantity_max = 20;
+      client.accounts.delete();
+      client.instruments.delete();
+      for (int index = 0; index < 4; index++) begin
+        client.accounts.push_back(1 + index);
+        client.instruments.push_back(env.instrument_id(index));
+      end
+    end
+    for (int record = 0; record < records; record++) begin
+      for (int session = 0; session < sessions; session++) begin
+        szp_tb_client client = env.clients[session];
+        order_rec_t rec = client.random_record();
+        if (rec.msg_type == TYPE_NEW) begin
+          u64_t free[$];
+
+          // Take a COID of the row that the model holds no live order for, if there is one
+          for (int k = 0; k < GROUP; k++) begin
+            if (env.model.live_order(session, coid_group[session][k]) == null)
+              free.push_back(coid_group[session][k]);
+          end
+          rec.coid = free.size() > 0 ? free[$urandom_range(free.size() - 1)] :
+              coid_group[session][$urandom_range(GROUP - 1)];
+          for (int k = client.sent.size() - 2; k >= 0; k--) begin
+            if (client.sent[k].coid == rec.coid) client.sent.delete(k);
+          end
+          client.sent[$].coid = rec.coid;
+          env.decided[session].delete(rec.seq_num);
+          sent[session].push_back(u64_t'(rec.seq_num));
+        end
+        client.send(rec);
+      end
+      while (env.order_drivers[0].queue.size() > 2 || env.exec_drivers[0].queue.size() > 8)
+        env.wait_cycles(1);
+      if (record % 200 == 199) step($sformatf("%0d random records per session sent", record + 1));
+    end
+    env.wait_quiet();
+
+    // Count new orders that took a COID within a slot of the session after a venue answer on it
+    for (int session = 0; session < sessions; session++) begin
+      u64_t orders[$] = sent[session];
+      szp_txn answers[u64_t] = reports[session];
+      foreach (orders[k]) begin
+        szp_txn txn;
+        order_rec_t out;
+        env.wait_decision(session, orders[k], txn);
+        if (!accepted(txn)) continue;
+        out = txn.out_image;
+        foreach (answers[seq]) begin
+          szp_txn report = answers[seq];
+          exec_rec_t rec = report.exec();
+          if (rec.coid != out.coid || txn.slot - report.slot < 0 ||
+              txn.slot - report.slot > sessions) continue;
+          if (rec.msg_type inside {EXEC_CANCELLED, EXEC_REJECTED, EXEC_FILL}) begin
+            hit("random COID of the row taken again at once after a venue answer");
+            again++;
+            break;
+          end
+        end
+      end
+    end
+    step($sformatf("%0d new orders took a COID of the row at once after a venue answer", again));
+    venue_off();
+    end_every_order();
+  endtask
+
   // Read back a pair whose row does not change while every session sends new orders whose beats
   // often come a cycle late, so that the preview of a slot can show an order that misses it
   task readback_rounds(int reads);
@@ -626,7 +712,9 @@ class szp_test_read_ahead extends szp_test_timed;
 
   task run();
     int readbacks = 0;
+    int mixed = 600;
     void'($value$plusargs("readbacks=%d", readbacks));
+    void'($value$plusargs("mixed=%d", mixed));
     collecting = 1;
     fork
       collect_reports();
@@ -662,10 +750,12 @@ class szp_test_read_ahead extends szp_test_timed;
     require("instrument command lands between orders in neighbouring slots");
 
     if (readbacks > 0) require("pair read back while an order's last beat comes late");
+    if (mixed > 0) require("random COID of the row taken again at once after a venue answer");
 
     coid_rounds();
     pair_rounds();
     instrument_rounds();
+    if (mixed > 0) mixed_traffic(mixed);
     if (readbacks > 0) readback_rounds(readbacks);
 
     // Report and check the cases
