@@ -9,8 +9,8 @@ endclass
 // Records placed next to the record whose ledger stage frees or takes the row they read: a COID
 // ended by a report and sent again, a fill that ends an order or frees its account-instrument
 // entry beside a new order on the pair, and instrument commands while orders name the instrument
-// and its row neighbours. The keys of each table share one way-0 row. With +readbacks, a pair is
-// then read back while orders arrive with late beats.
+// and its row neighbours. The keys of each table share one way-0 row. Ledgers are then read back
+// while orders arrive with late beats, pairs only with +readbacks.
 class szp_test_read_ahead extends szp_test_timed;
   localparam int GROUP = 6;
   localparam int NEIGHBOURS = 7;
@@ -41,6 +41,10 @@ class szp_test_read_ahead extends szp_test_timed;
   szp_txn reports[MAX_SESSIONS][u64_t];
   bit collecting;
   int strays;
+
+  // Readbacks against orders with late beats
+  bit readback_done;
+  longint late_beats[$];
 
   function new(szp_tb_env env);
     super.new(env);
@@ -633,20 +637,118 @@ class szp_test_read_ahead extends szp_test_timed;
     end_every_order();
   endtask
 
+  // New orders on every session whose beats often come a cycle late, until the readbacks end
+  task late_orders();
+    int count = 0;
+    while (!readback_done) begin
+      for (int session = 0; session < env.num_sessions; session++) begin
+        u64_t coid;
+        order_rec_t rec = env.clients[session].new_order(
+            1 + session, neighbours[(count + session) % neighbours.size()], count % 2, 1,
+            PRICE, coid);
+        env.clients[session].send(rec, 0, -1, 40);
+      end
+      count++;
+      while (env.order_drivers[0].queue.size() > 1) env.wait_cycles(1);
+    end
+  endtask
+
+  // Note the cycles in which an order stream holds five beats of a record and presents no sixth
+  task watch_late_beats();
+    while (!readback_done) begin
+      env.wait_cycles(1);
+      for (int session = 0; session < env.num_sessions; session++) begin
+        szp_txn current = env.order_inputs[session].current;
+        if (current != null && current.beats.size() == RECORD_BEATS - 1 &&
+            !env.order_inputs[session].vif.tvalid) begin
+          late_beats.push_back(env.cycle);
+        end
+      end
+    end
+  endtask
+
+  function bit late_beat_since(longint from_cycle);
+    foreach (late_beats[k]) if (late_beats[k] >= from_cycle) return 1;
+    return 0;
+  endfunction
+
+  // Read back an account ledger and an order state that do not change while orders arrive with
+  // late beats
+  task ledger_readbacks(int reads);
+    int account = 7;
+    int wrong = 0;
+    u64_t coid;
+    szp_txn order;
+    step($sformatf("%0d readbacks of an account and an order while orders arrive with late beats",
+                   reads));
+    env.order(0, env.clients[0].new_order(account, env.instrument_id(7), SIDE_SELL, 2, PRICE, coid),
+              order);
+    if (!accepted(order)) begin
+      szp_tb_log::error("the order to read back was refused");
+      return;
+    end
+    send_exec(0, szp_tb_records::report(EXEC_FILL, 0, env.venues[0].next_seq++,
+                                        STRAY_COID + u64_t'(strays++), account,
+                                        env.instrument_id(5), SIDE_BUY, 0, 0, 4, PRICE));
+    env.wait_quiet(8);
+    readback_done = 0;
+    late_beats.delete();
+    fork
+      begin
+        for (int read = 0; read < reads; read++) begin
+          bit found;
+          bit differs;
+          logic [LIMIT_ENTRY_W-1:0] data;
+          longint from_cycle = env.cycle;
+          order_rec_t out = order.out_image;
+          szp_model_account row = env.model.account_row(account);
+          szp_model_order state = env.model.orders[int'(out.handle)];
+          if (read % 2 == 0) begin
+            env.read_row(0, account, 0, 16, found, data);
+            differs = !found || wide_t'(data[127:0]) != row.open_buy ||
+                wide_t'(data[255:128]) != row.open_sell ||
+                wide_t'($signed(data[383:256])) != row.net || wide_t'(data[511:384]) != row.gross;
+          end else begin
+            env.read_row(2, int'(out.handle), 0, 16, found, data);
+            differs = data[4:0] != {2'b00, state.sell, state.live, 1'b1} ||
+                data[15:8] != 8'(state.generation) || data[39:24] != 16'(account) ||
+                data[135:72] != state.coid ||
+                wide_t'(data[455:360]) != szp_gate_model::reserved_notional(state) ||
+                wide_t'(data[487:456]) != szp_gate_model::reserved_quantity(state);
+          end
+          if (differs && wrong++ < 5) begin
+            szp_tb_log::error($sformatf(
+                "readback of table %0d from cycle %0d differs from the model",
+                read % 2 == 0 ? 0 : 2, from_cycle));
+          end
+          if (late_beat_since(from_cycle))
+            hit("account or order read back while an order's last beat comes late");
+          late_beats.delete();
+        end
+        readback_done = 1;
+      end
+      late_orders();
+      watch_late_beats();
+    join
+    step($sformatf("%0d of %0d readbacks differ from the model", wrong, reads));
+    env.wait_quiet(8);
+    end_every_order();
+  endtask
+
   // Read back a pair whose row does not change while every session sends new orders whose beats
   // often come a cycle late, so that the preview of a slot can show an order that misses it
   task readback_rounds(int reads);
     int account = 6;
     u64_t instrument = env.instrument_id(6);
     u64_t key = szp_gate_model::entry_key(account, instrument);
-    bit done = 0;
-    longint held[$];
     int wrong = 0;
     step($sformatf("%0d readbacks of one pair while orders arrive with late beats", reads));
     send_exec(0, szp_tb_records::report(EXEC_FILL, 0, env.venues[0].next_seq++,
                                         STRAY_COID + u64_t'(strays++), account, instrument,
                                         SIDE_BUY, 0, 0, 3, PRICE));
     env.wait_quiet(8);
+    readback_done = 0;
+    late_beats.delete();
     fork
       begin
         for (int read = 0; read < reads; read++) begin
@@ -668,42 +770,14 @@ class szp_test_read_ahead extends szp_test_timed;
                   $signed(data[383:256]), entry.position, entry.net));
             end
           end
-          foreach (held[k]) begin
-            if (held[k] >= from_cycle) begin
-              hit("pair read back while an order's last beat comes late");
-              break;
-            end
-          end
-          held.delete();
+          if (late_beat_since(from_cycle))
+            hit("pair read back while an order's last beat comes late");
+          late_beats.delete();
         end
-        done = 1;
+        readback_done = 1;
       end
-      begin
-        int count = 0;
-        while (!done) begin
-          for (int session = 0; session < env.num_sessions; session++) begin
-            u64_t coid;
-            order_rec_t rec = env.clients[session].new_order(
-                1 + session, neighbours[(count + session) % neighbours.size()], count % 2, 1,
-                PRICE, coid);
-            env.clients[session].send(rec, 0, -1, 40);
-          end
-          count++;
-          while (env.order_drivers[0].queue.size() > 1) env.wait_cycles(1);
-        end
-      end
-      begin
-        while (!done) begin
-          env.wait_cycles(1);
-          for (int session = 0; session < env.num_sessions; session++) begin
-            szp_txn current = env.order_inputs[session].current;
-            if (current != null && current.beats.size() == RECORD_BEATS - 1 &&
-                !env.order_inputs[session].vif.tvalid) begin
-              held.push_back(env.cycle);
-            end
-          end
-        end
-      end
+      late_orders();
+      watch_late_beats();
     join
     step($sformatf("%0d of %0d readbacks differ from the model", wrong, reads));
     env.wait_quiet(8);
@@ -712,8 +786,10 @@ class szp_test_read_ahead extends szp_test_timed;
 
   task run();
     int readbacks = 0;
+    int ledger_reads = 48;
     int mixed = 600;
     void'($value$plusargs("readbacks=%d", readbacks));
+    void'($value$plusargs("ledger_readbacks=%d", ledger_reads));
     void'($value$plusargs("mixed=%d", mixed));
     collecting = 1;
     fork
@@ -749,6 +825,8 @@ class szp_test_read_ahead extends szp_test_timed;
     require("order on the instrument misses it");
     require("instrument command lands between orders in neighbouring slots");
 
+    if (ledger_reads > 0)
+      require("account or order read back while an order's last beat comes late");
     if (readbacks > 0) require("pair read back while an order's last beat comes late");
     if (mixed > 0) require("random COID of the row taken again at once after a venue answer");
 
@@ -756,6 +834,7 @@ class szp_test_read_ahead extends szp_test_timed;
     pair_rounds();
     instrument_rounds();
     if (mixed > 0) mixed_traffic(mixed);
+    if (ledger_reads > 0) ledger_readbacks(ledger_reads);
     if (readbacks > 0) readback_rounds(readbacks);
 
     // Report and check the cases
