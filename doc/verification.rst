@@ -47,6 +47,15 @@ does not fail the target, and the README lists it. A test that passes must
 end with the line ``TEST PASSED <name>`` and print no error or failed
 assertion, and its latency figures must all be 20 and 20.
 
+Every large-build test first waits about 65,500 cycles for the handle sweep
+after reset, which takes about 21 CPU seconds. A large form therefore runs in
+``make test-long`` when its small form in ``make test`` checks the same rule
+and the large form uses no session beyond the first except to send faster.
+``dv/tests.list`` names each such large form in a comment where its line was,
+and ``dv/tests_long.list`` keeps its line unchanged, so it runs with the same
+seed. The large forms that run more than one session, and the tests that the
+large build alone can run, stay in ``make test``.
+
 Tests that share a testbench and a file list share one binary. The runner
 builds each binary once with assertions on and with Verilator's line, branch
 and user coverage, splits its C++ so that the files compile side by side at
@@ -64,8 +73,10 @@ run serve both targets. The results of a run are in
 The top-level testbench is built for one build at a time with ``JOBS`` compile
 jobs, because one generated file of the kill sweep's match logic needs over
 4 GB to compile. The unit testbenches are built beside it, ``JOBS``/2 at a time
-with two jobs each. ``.ci/run`` caches the compiled objects with ccache, so a
-mutant that changes one line recompiles only the files that the line touches.
+with two jobs each, and on two cores two at a time with one job each, so that
+the second core does not idle while a unit build verilates or links.
+``.ci/run`` caches the compiled objects with ccache, so a mutant that changes
+one line recompiles only the files that the line touches.
 Note that a mutant that changes a declaration changes the model's header, so
 every file of that testbench is compiled again.
 

@@ -374,7 +374,10 @@ def main():
     keys = sorted(dict.fromkeys(test.key for test in tests), key=lambda key: -weight[key])
     top_keys = [key for key in keys if key[2] != "unit"]
     unit_keys = [key for key in keys if key[2] == "unit"]
-    unit_builders = max(1, args.jobs // 2)
+    # Build at least two unit testbenches at a time. With one, a second core
+    # idled while that build verilated, loaded its headers or linked, and the
+    # unit builds ended last on two cores.
+    unit_builders = max(2, args.jobs // 2)
     binaries = {}
     total = len(tests)
     done = [0]
@@ -474,6 +477,21 @@ def main():
         print(f"  {test.name:<48} {test.seconds:7.0f} {test.cpu:7.0f}")
     print(f"  {'total of ' + str(total) + ' runs':<48} {sum(test.seconds for test in tests):7.0f} "
           f"{sum(test.cpu for test in tests):7.0f}")
+
+    # Add each binary's runs to its build, the figure that a two-core run divides by two
+    print("CPU seconds per binary (build, runs, both), largest first:")
+    costs = {}
+    for test in tests:
+        label = build_label(test.key)
+        build_cpu = BUILD_TIMES.get(label, (0.0, 0.0))[1]
+        count, runs = costs.get(label, (0, 0.0, 0.0))[:2]
+        costs[label] = (count + 1, runs + test.cpu, build_cpu)
+    for label, (count, runs, build_cpu) in sorted(costs.items(),
+                                                  key=lambda item: -(item[1][1] + item[1][2])):
+        print(f"  {label:<48} {build_cpu:7.0f} {runs:7.0f} {build_cpu + runs:7.0f}  {count} tests")
+    build_total = sum(item[2] for item in costs.values())
+    run_total = sum(item[1] for item in costs.values())
+    print(f"  {'total':<48} {build_total:7.0f} {run_total:7.0f} {build_total + run_total:7.0f}")
 
     if args.results:
         with open(args.results, "w") as handle:
