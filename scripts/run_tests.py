@@ -488,7 +488,7 @@ def main():
         costs[label] = (count + 1, runs + test.cpu, build_cpu)
     for label, (count, runs, build_cpu) in sorted(costs.items(),
                                                   key=lambda item: -(item[1][1] + item[1][2])):
-        print(f"  {label:<48} {build_cpu:7.0f} {runs:7.0f} {build_cpu + runs:7.0f}  {count} tests")
+        print(f"  {label:<48} {build_cpu:7.0f} {runs:7.0f} {build_cpu + runs:7.0f}  {count} test{'s' if count > 1 else ''}")
     build_total = sum(item[2] for item in costs.values())
     run_total = sum(item[1] for item in costs.values())
     print(f"  {'total':<48} {build_total:7.0f} {run_total:7.0f} {build_total + run_total:7.0f}")
