@@ -54,7 +54,9 @@ and the large form uses no session beyond the first except to send faster.
 ``dv/tests.list`` names each such large form in a comment where its line was,
 and ``dv/tests_long.list`` keeps its line unchanged, so it runs with the same
 seed. The large forms that run more than one session, and the tests that the
-large build alone can run, stay in ``make test``.
+large build alone can run, stay in ``make test``. ``order_rules_large`` stays
+too, because no other large-build test takes the branch of the execution
+lane's release at ``szp_exec_release.sv`` line 103.
 
 Tests that share a testbench and a file list share one binary. The runner
 builds each binary once with assertions on and with Verilator's line, branch
