@@ -75,8 +75,10 @@ run serve both targets. The results of a run are in
 The top-level testbench is built for one build at a time with ``JOBS`` compile
 jobs, because one generated file of the kill sweep's match logic needs over
 4 GB to compile. The unit testbenches are built beside it, ``JOBS``/2 at a time
-with two jobs each, and on two cores two at a time with one job each, so that
-the second core does not idle while a unit build verilates or links.
+with two jobs each, and on two cores two at a time with one job each. The unit
+builds take about three quarters of the build CPU time (2,614 of 3,404 CPU
+seconds on this tree), and built one at a time they would form a chain whose
+verilating and linking steps run on one core.
 ``.ci/run`` caches the compiled objects with ccache, so a mutant that changes
 one line recompiles only the files that the line touches.
 Note that a mutant that changes a declaration changes the model's header, so

@@ -374,9 +374,10 @@ def main():
     keys = sorted(dict.fromkeys(test.key for test in tests), key=lambda key: -weight[key])
     top_keys = [key for key in keys if key[2] != "unit"]
     unit_keys = [key for key in keys if key[2] == "unit"]
-    # Build at least two unit testbenches at a time. With one, a second core
-    # idled while that build verilated, loaded its headers or linked, and the
-    # unit builds ended last on two cores.
+    # Build at least two unit testbenches at a time. The unit builds take
+    # three quarters of the build CPU time, and one at a time they form a chain
+    # whose single-threaded steps (verilating, linking) leave a core to the
+    # test runs alone.
     unit_builders = max(2, args.jobs // 2)
     binaries = {}
     total = len(tests)
