@@ -48,15 +48,17 @@ end with the line ``TEST PASSED <name>`` and print no error or failed
 assertion, and its latency figures must all be 20 and 20.
 
 Every large-build test first waits about 65,500 cycles for the handle sweep
-after reset, which takes about 21 CPU seconds. A large form therefore runs in
+after reset, which takes about 12 CPU seconds. A large form therefore runs in
 ``make test-long`` when its small form in ``make test`` checks the same rule
 and the large form uses no session beyond the first except to send faster.
-``dv/tests.list`` names each such large form in a comment where its line was,
-and ``dv/tests_long.list`` keeps its line unchanged, so it runs with the same
-seed. The large forms that run more than one session, and the tests that the
-large build alone can run, stay in ``make test``. ``order_rules_large`` stays
-too, because no other large-build test takes the branch of the execution
-lane's release at ``szp_exec_release.sv`` line 103.
+Every line, branch and cover point that such a large form alone takes in the
+large build must be taken in ``make test`` by its small form or by a unit test.
+``dv/tests.list`` names each moved large form and its rule in a comment where
+its line was, and ``dv/tests_long.list`` keeps its line unchanged, so it runs
+with the same seed. The large forms that run more than one session, and the
+tests that the large build alone can run, stay in ``make test``.
+``order_rules_large`` stays too, because no other large-build test takes the
+branch of the execution lane's release at ``szp_exec_release.sv`` line 103.
 
 Tests that share a testbench and a file list share one binary. The runner
 builds each binary once with assertions on and with Verilator's line, branch
