@@ -68,11 +68,16 @@ limit first. The top-level testbench stays at ``-O1`` too. At ``-O2`` the
 large build took 763 CPU seconds against 262 and the small build 450 against
 285, while a large-build test ran only 7 to 14 % faster. The unit testbenches
 that differ in their top module or file list differ in a structural parameter
-(a table size, a FIFO depth or its storage, or the RAM view), so they cannot
-share a binary. Each test writes its coverage file into its run folder, and
-``make coverage`` merges what the last ``make test`` left, so one build and one
-run serve both targets. The results of a run are in
-``build/tests/results.tsv``.
+(a table size, a FIFO depth or its storage, or the RAM view). A wrapper module
+can hold every size of one testbench in one binary. Without a compiler cache,
+the three sizes of the static testbench built in 56 CPU seconds that way and
+in 109 as three binaries, about 25 of which went to compiling the simulator's
+library twice more. Each size would then need a plusarg that keeps the clocks
+and initial blocks of the other sizes still, and a mutant of the unit would
+rebuild every size, so each size keeps a binary of its own. Each test writes
+its coverage file into its run folder, and ``make coverage`` merges what the
+last ``make test`` left, so one build and one run serve both targets. The
+results of a run are in ``build/tests/results.tsv``.
 
 The top-level testbench is built for one build at a time with ``JOBS`` compile
 jobs, because one generated file of the kill sweep's match logic needs over
