@@ -47,6 +47,19 @@ does not fail the target, and the README lists it. A test that passes must
 end with the line ``TEST PASSED <name>`` and print no error or failed
 assertion, and its latency figures must all be 20 and 20.
 
+Every large-build test first waits about 65,500 cycles for the handle sweep
+after reset, which takes about 12 CPU seconds. A large form therefore runs in
+``make test-long`` when its small form in ``make test`` checks the same rule
+and the large form uses no session beyond the first except to send faster.
+Every line, branch and cover point that such a large form alone takes in the
+large build must be taken in ``make test`` by its small form or by a unit test.
+``dv/tests.list`` names each moved large form and its rule in a comment where
+its line was, and ``dv/tests_long.list`` keeps its line unchanged, so it runs
+with the same seed. The large forms that run more than one session, and the
+tests that the large build alone can run, stay in ``make test``.
+``order_rules_large`` stays too, because no other large-build test takes the
+branch of the execution lane's release at ``szp_exec_release.sv`` line 103.
+
 Tests that share a testbench and a file list share one binary. The runner
 builds each binary once with assertions on and with Verilator's line, branch
 and user coverage, splits its C++ so that the files compile side by side at
@@ -55,17 +68,26 @@ limit first. The top-level testbench stays at ``-O1`` too. At ``-O2`` the
 large build took 763 CPU seconds against 262 and the small build 450 against
 285, while a large-build test ran only 7 to 14 % faster. The unit testbenches
 that differ in their top module or file list differ in a structural parameter
-(a table size, a FIFO depth or its storage, or the RAM view), so they cannot
-share a binary. Each test writes its coverage file into its run folder, and
-``make coverage`` merges what the last ``make test`` left, so one build and one
-run serve both targets. The results of a run are in
-``build/tests/results.tsv``.
+(a table size, a FIFO depth or its storage, or the RAM view). A wrapper module
+can hold every size of one testbench in one binary. Without a compiler cache,
+the three sizes of the static testbench built in 56 CPU seconds that way and
+in 109 as three binaries, about 25 of which went to compiling the simulator's
+library twice more. Each size would then need a plusarg that keeps the clocks
+and initial blocks of the other sizes still, and a mutant of the unit would
+rebuild every size, so each size keeps a binary of its own. Each test writes
+its coverage file into its run folder, and ``make coverage`` merges what the
+last ``make test`` left, so one build and one run serve both targets. The
+results of a run are in ``build/tests/results.tsv``.
 
 The top-level testbench is built for one build at a time with ``JOBS`` compile
 jobs, because one generated file of the kill sweep's match logic needs over
 4 GB to compile. The unit testbenches are built beside it, ``JOBS``/2 at a time
-with two jobs each. ``.ci/run`` caches the compiled objects with ccache, so a
-mutant that changes one line recompiles only the files that the line touches.
+with two jobs each, and on two cores two at a time with one job each. The unit
+builds take about three quarters of the build CPU time (2,614 of 3,404 CPU
+seconds on this tree), and built one at a time they would form a chain whose
+verilating and linking steps run on one core.
+``.ci/run`` caches the compiled objects with ccache, so a mutant that changes
+one line recompiles only the files that the line touches.
 Note that a mutant that changes a declaration changes the model's header, so
 every file of that testbench is compiled again.
 
