@@ -639,9 +639,32 @@ reads their handle, and the decision judges them by the order verdict alone.
 A chain step picks its stash entry and a free port a cycle before the read, so
 a step takes four cycles: pick, read, decide and move. A change to the entry
 or to either of its buckets in the cycle of the pick or of the read aborts the
-step, as does a location read of the COID table in the cycle of the read. A
-step that started before an instrument command was accepted still decides, and
-the command waits in ``CMD_PAUSE`` until the move is done.
+step, as does a location read of the COID table in the cycle of the read.
+
+A chain step of the instrument table starts only in ``CMD_IDLE`` and
+``CMD_RESPOND``, but a step that started there still decides and moves when a
+command is accepted behind it, and the command waits in ``CMD_PAUSE`` until
+the move is done. The step must not be dropped there. With commands back to
+back, the step that starts in ``CMD_RESPOND`` or ``CMD_IDLE`` always reaches
+its decision in the next command's ``CMD_PAUSE``, so dropping it would stop the
+chain for as long as the commands last. The stash would then never empty, and
+an insert could report full with fewer than eight instruments sharing its rows.
+The move is safe because no step starts once the command is accepted, the
+pause lasts at most four cycles, and the command presents its own read only in
+``CMD_LOOKUP``, after the move is written. Order lookups during the pause
+follow the move as they do at any other time.
+
+A write in the cycle in which a read is presented ahead reaches the array
+before the read, and a tiled RAM forwards it from its staged write, so the read
+returns the row as it stands after that cycle. A write in the read cycle
+itself is missed, as it is by a read presented in its own cycle, and the
+lookup follows it, and the writes of the next cycle, through the moves, writes
+and removals that the core publishes. The three tables share
+``szp_cuckoo_core``, so this holds for each of them. The stash and the parked
+removals are registers read in the read cycle, so the preview does not reach
+them. A chain step aborts on a change in its pick cycle, although its read
+would see a bucket written then, because its stash entry can change in that
+cycle.
 
 ``szp_cuckoo_ahead_chk`` asserts that every lookup finds its port presented a
 cycle ahead with the rows of its own key, and that a chain read shares no port
