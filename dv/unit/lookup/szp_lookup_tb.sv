@@ -307,6 +307,7 @@ module szp_lookup_tb
   int unsigned end_percent;
   int unsigned free_percent;
   int unsigned silent_percent;
+  int unsigned phantom_percent;
   int unsigned reissue_percent;
   int unsigned late_percent;
   int unsigned delay_percent;
@@ -727,6 +728,17 @@ module szp_lookup_tb
     slot.ahead_rb_table = '0;
     slot.ahead_rb_account = '0;
     slot.ahead_rb_key = '0;
+
+    // Show records that do not come, as framers do whose last beat is late
+    if (phantom_percent > 0 && !slot.ahead_ord_valid && chance(phantom_percent)) begin
+      slot.ahead_ord_valid = 1'b1;
+      slot.ahead_ord_coid = {$urandom(), $urandom()};
+      {slot.ahead_ord_account, slot.ahead_ord_instrument} = random_pair();
+    end
+    if (phantom_percent > 0 && !slot.ahead_exe_valid && chance(phantom_percent)) begin
+      slot.ahead_exe_valid = 1'b1;
+      {slot.ahead_exe_account, slot.ahead_exe_instrument} = random_pair();
+    end
 
     s = ring[cycle%RING];
     slot.slot_valid = s.slot_valid;
@@ -2400,6 +2412,7 @@ module szp_lookup_tb
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("phantom=%d", phantom_percent)) phantom_percent = 0;
     if (scenario == "reset") reset_count = 3;
     void'($urandom(seed));
     $display("lookup test %s, %0d instruments, %0d handles, seed %0d", scenario, NUM_INSTRUMENTS,
