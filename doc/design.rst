@@ -609,7 +609,7 @@ the framers, through the same session multiplexer as the slot itself.
    * - ``ahead_exe_account``, ``ahead_exe_instrument``
      - Its keys
    * - ``ahead_rb_valid``
-     - The next slot holds no order that waits in ``szp_issue``, so a readback can take it
+     - No order is shown for the next slot, so a readback can take it
    * - ``ahead_rb_table``, ``ahead_rb_account``, ``ahead_rb_key``
      - The readback registers of ``szp_config``
 
@@ -619,9 +619,8 @@ A framer that has taken five beats of a record raises ``ahead`` on
 shown for the next slot. The last beat may not come in time, so a valid bit of
 the preview can be set for a slot that stays empty, and the read is then
 wasted. The positions table reads the readback's pair whenever
-``ahead_rb_valid`` is set, ``READ_TABLE`` selects the account-instrument
-ledger and no order is shown, because a readback request can appear in the
-slot itself.
+``ahead_rb_valid`` is set and ``READ_TABLE`` selects the account-instrument
+ledger, because a readback request can appear in the slot itself.
 
 Each read port goes to the slot's key if the preview shows one, otherwise to
 the lane's other key, otherwise to the chain. A lane looks up its slot key
@@ -670,11 +669,15 @@ cycle.
 cycle ahead with the rows of its own key, and that a chain read shares no port
 with a key of the slot.
 
-A positions readback can take a slot for which the preview showed an order
-that the framer did not complete in time. The positions table then reads that
-order's rows, and the readback's answer is wrong. The checker flags the case.
-None of the lookup, COID, positions, kill and register tests run on this tree
-reached it.
+A positions readback takes only a slot for which ``ahead_rb_valid`` was set a
+cycle before, because in any other slot the port of its lane went to an order.
+Without that rule it could take a slot for which the preview showed an order
+that the framer did not complete in time, and the positions table would read
+that order's rows and could report the pair absent. Readbacks of the other tables
+take any slot without an order. A positions readback therefore waits while
+every slot of the sessions shows an order, for example while the only session
+holds a record at its last beat. ``szp_issue_chk`` asserts both placement
+rules.
 
 COID deletes
 ~~~~~~~~~~~~

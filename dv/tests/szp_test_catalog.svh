@@ -271,6 +271,10 @@ class szp_test_catalog;
         szp_test_positions_churn test = new(env);
         return test;
       end
+      "positions_readback_bubbles": begin
+        szp_test_positions_readback_bubbles test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

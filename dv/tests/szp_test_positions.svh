@@ -236,3 +236,69 @@ class szp_test_positions_fill_stash extends szp_test;
     env.finish_checks();
   endtask
 endclass
+
+// Positions readbacks while client records arrive with idle cycles inside them. A record whose
+// last beat is late is shown for the next slot but may not come, and a readback that takes that
+// slot must still read its own pair's rows.
+class szp_test_positions_readback_bubbles extends szp_test;
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    int records = 1500;
+    int bubbles = 50;
+    int account;
+    u64_t instrument;
+    u64_t key;
+    szp_txn txn;
+    int reads = 0;
+    bit done = 0;
+    void'($value$plusargs("records=%d", records));
+    void'($value$plusargs("bubbles=%d", bubbles));
+    bring_up(8, 8);
+
+    // Open one order on a pair that the traffic never names
+    account = env.clients[0].accounts.pop_back();
+    instrument = env.clients[0].instruments[0];
+    key = szp_gate_model::entry_key(account, instrument);
+    step($sformatf("open order on account %0d, instrument %0d, with the venue silent", account,
+                   instrument));
+    venue_off();
+    new_order(0, account, instrument, int'(SIDE_BUY), 10, env.clients[0].random_price(), 0,
+              "order on the read pair", txn);
+    env.wait_quiet();
+    for (int session = 0; session < env.num_sessions; session++) env.venues[session].enabled = 1;
+    env.clients[0].sent.delete();
+    if (!env.model.entries.exists(key)) szp_tb_log::error("the model holds no entry for the read pair");
+
+    step($sformatf("%0d records with %0d%% idle beats, reading the pair throughout", records,
+                   bubbles));
+    fork
+      begin
+        env.random_traffic(1, records, 0, bubbles);
+        done = 1;
+      end
+      while (!done) begin
+        bit hit;
+        logic [LIMIT_ENTRY_W-1:0] data;
+        env.read_row(1, account, instrument, 12, hit, data);
+        reads++;
+        if (!env.model.entries.exists(key)) begin
+          szp_tb_log::error("the model lost the entry of the read pair");
+          break;
+        end
+        if (!hit || wide_t'(data[127:64]) != env.model.entries[key].open_buy_qty
+            || wide_t'($signed(data[63:0])) != env.model.entries[key].position) begin
+          szp_tb_log::error($sformatf(
+                            "readback %0d at cycle %0d: hit %0d, P %0d OB %0d, the model holds OB %0d",
+                            reads, env.cycle, hit, $signed(data[63:0]), data[127:64],
+                            env.model.entries[key].open_buy_qty));
+        end
+      end
+    join
+    step($sformatf("%0d readbacks of the pair during the traffic", reads));
+    expect_reached(reads >= 100, "100 readbacks during the traffic");
+    env.finish_checks();
+  endtask
+endclass

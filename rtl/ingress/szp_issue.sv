@@ -216,15 +216,25 @@ module szp_issue
     slot.ahead_exe_account = exe_next.account;
     slot.ahead_exe_instrument = exe_next.instrument;
 
-    // A readback can take any slot without a held order
-    slot.ahead_rb_valid = !ord_next_held;
+    // A readback can take a slot for which no order is shown
+    slot.ahead_rb_valid = !ord_next_held && !ord_in_ahead[next_session];
     slot.ahead_rb_table = readback.req_table;
     slot.ahead_rb_account = readback.req_index[ACCOUNT_FIELD_W-1:0];
     slot.ahead_rb_key = readback.req_key;
   end
 
-  // Place readback requests in slots with no order
-  assign readback.req_ready = readback.req_valid && !ord_issue && !cancel_issue && !rst;
+  // Place readback requests in slots with no order. A positions readback reads its pair on the
+  // port that the preview gives to an order, so it takes only a slot that the preview showed
+  // free, and never one whose order the framer did not complete in time.
+  logic readback_previewed;
+
+  always_ff @(posedge clk) begin
+    if (rst) readback_previewed <= 1'b0;
+    else readback_previewed <= slot.ahead_rb_valid;
+  end
+
+  assign readback.req_ready = readback.req_valid && !ord_issue && !cancel_issue && !rst
+      && (readback.req_table != readback.TABLE_POSITION_LEDGER || readback_previewed);
   assign slot.rb_valid = readback.req_ready;
   assign slot.rb_table = readback.req_table;
   assign slot.rb_index = readback.req_index;

@@ -17,8 +17,12 @@ module szp_issue_chk
     input logic                    slot_valid,
     input logic [   SESSION_W-1:0] slot_session,
     input logic                    req_valid,
-    input logic                    req_ready
+    input logic                    req_ready,
+    input logic [             1:0] req_table,
+    input logic                    ahead_rb_valid
 );
+
+  localparam logic [1:0] TABLE_POSITIONS = 2'd1;
 
   // Check that no record needs a slot that is still taken
   for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_session
@@ -44,8 +48,15 @@ module szp_issue_chk
       req_ready |-> req_valid && !slot_ord_valid && slot_rb_valid)
   else $error("szp_issue_chk: readback placed in an order slot");
 
-  assert property (@(posedge clk) disable iff (rst) req_valid && !slot_ord_valid |-> req_ready)
+  assert property (@(posedge clk) disable iff (rst) req_valid && !slot_ord_valid
+      && (req_table != TABLE_POSITIONS || !$past(rst) && $past(ahead_rb_valid)) |-> req_ready)
   else $error("szp_issue_chk: readback skipped a free slot");
+
+  // A positions readback reads on the port presented a cycle ahead, so it needs a slot that the
+  // preview showed free
+  assert property (@(posedge clk) disable iff (rst) req_ready && req_table == TABLE_POSITIONS
+      |-> !$past(rst) && $past(ahead_rb_valid))
+  else $error("szp_issue_chk: positions readback in a slot that the preview gave an order");
 
 endmodule
 
@@ -64,5 +75,7 @@ bind szp_issue szp_issue_chk #(
     .slot_valid    (slot.slot_valid),
     .slot_session  (slot.session),
     .req_valid     (readback.req_valid),
-    .req_ready     (readback.req_ready)
+    .req_ready     (readback.req_ready),
+    .req_table     (readback.req_table),
+    .ahead_rb_valid(slot.ahead_rb_valid)
 );

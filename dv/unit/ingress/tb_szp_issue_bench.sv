@@ -35,6 +35,7 @@ module tb_szp_issue_bench
   reason_e [LANES-1:0][NUM_SESSIONS-1:0]               in_reason;
   logic    [LANES-1:0][NUM_SESSIONS-1:0][ STAMP_W-1:0] in_launch;
   logic    [LANES-1:0][NUM_SESSIONS-1:0][ EPOCH_W-1:0] in_epoch;
+  logic    [LANES-1:0][NUM_SESSIONS-1:0]               in_ahead;
 
   szp_rec_if ord_rec[NUM_SESSIONS] (.clk(clk));
   szp_rec_if exe_rec[NUM_SESSIONS] (.clk(clk));
@@ -48,11 +49,13 @@ module tb_szp_issue_bench
     assign ord_rec[session].reason = in_reason[0][session];
     assign ord_rec[session].launch = in_launch[0][session];
     assign ord_rec[session].epoch  = in_epoch[0][session];
+    assign ord_rec[session].ahead  = in_ahead[0][session];
     assign exe_rec[session].valid  = in_valid[1][session];
     assign exe_rec[session].rec    = in_rec[1][session];
     assign exe_rec[session].reason = in_reason[1][session];
     assign exe_rec[session].launch = in_launch[1][session];
     assign exe_rec[session].epoch  = in_epoch[1][session];
+    assign exe_rec[session].ahead  = in_ahead[1][session];
   end
 
   szp_issue #(
@@ -71,6 +74,7 @@ module tb_szp_issue_bench
   int    next_allowed[LANES][NUM_SESSIONS];
   int    cycle;
   bit    taken;
+  bit    next_shown_free;
 
   function automatic int chance(int percent);
     return ($urandom_range(99) < percent) ? 1 : 0;
@@ -93,6 +97,8 @@ module tb_szp_issue_bench
     taken = 0;
     first_cycle = 0;
     in_valid = '0;
+    in_ahead = '0;
+    next_shown_free = 0;
     readback.req_valid = 1'b0;
     readback.req_table = '0;
     readback.req_index = '0;
@@ -119,6 +125,13 @@ module tb_szp_issue_bench
             next_allowed[lane][session] = cycle + RECORD_SPACING +
                 ((chance(50) != 0) ? 0 : $urandom_range(8));
           end
+        end
+      end
+
+      // Show records at their last beat, which may come or not, when readbacks run
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int session = 0; session < NUM_SESSIONS; session++) begin
+          in_ahead[lane][session] = !rst && percent_readback != 0 && chance(20) != 0;
         end
       end
 
@@ -149,6 +162,7 @@ module tb_szp_issue_bench
         expected[1].delete();
         foreach (next_allowed[lane, session]) next_allowed[lane][session] = 0;
         cycle = 0;
+        next_shown_free = 0;
         continue;
       end
 
@@ -181,7 +195,8 @@ module tb_szp_issue_bench
         automatic bit exe_expected = expected[1].exists(cycle);
         automatic int slot_session = cycle % NUM_SESSIONS;
         automatic bit cancel_expected = !ord_expected && gate_cancel.offer_valid[slot_session];
-        automatic bit rb_expected = readback.req_valid && !ord_expected && !cancel_expected;
+        automatic bit rb_expected = readback.req_valid && !ord_expected && !cancel_expected
+            && (readback.req_table != readback.TABLE_POSITION_LEDGER || next_shown_free);
         automatic logic [NUM_SESSIONS-1:0] take_expected = '0;
         if (cancel_expected) take_expected[slot_session] = 1'b1;
         if (slot.session != SESSION_W'(cycle % NUM_SESSIONS)) begin
@@ -249,6 +264,12 @@ module tb_szp_issue_bench
 
       if (records >= records_wanted && expected[0].size() == 0 && expected[1].size() == 0) begin
         done = 1;
+      end
+
+      // Find whether the next slot is shown free of orders, which a positions readback needs
+      begin
+        automatic int next_session = (cycle + 1) % NUM_SESSIONS;
+        next_shown_free = !in_ahead[0][next_session] && !expected[0].exists(cycle + 1);
       end
       cycle++;
     end
