@@ -643,15 +643,19 @@ step, as does a location read of the COID table in the cycle of the read.
 A chain step of the instrument table starts only in ``CMD_IDLE`` and
 ``CMD_RESPOND``, but a step that started there still decides and moves when a
 command is accepted behind it, and the command waits in ``CMD_PAUSE`` until
-the move is done. The step must not be dropped there. With commands back to
-back, the step that starts in ``CMD_RESPOND`` or ``CMD_IDLE`` always reaches
-its decision in the next command's ``CMD_PAUSE``, so dropping it would stop the
-chain for as long as the commands last. The stash would then never empty, and
-an insert could report full with fewer than eight instruments sharing its rows.
-The move is safe because no step starts once the command is accepted, the
-pause lasts at most four cycles, and the command presents its own read only in
+the move is done. With commands back to back, the step that starts in
+``CMD_RESPOND`` or ``CMD_IDLE`` always reaches its decision in the next
+command's ``CMD_PAUSE``, so dropping it there would stop the chain for as long
+as the commands last. The stash would then keep entries that have room in their
+buckets, and a later insert whose buckets are full would be refused for want of
+a stash entry. The rules of the hash tables allow that refusal, because eight
+instruments then share a row with it, but the chain is there to avoid it. The
+move breaks no rule. No step starts once the command is accepted, the pause
+lasts at most four cycles, and the command presents its own read only in
 ``CMD_LOOKUP``, after the move is written. Order lookups during the pause
-follow the move as they do at any other time.
+follow the move as they do at any other time. ``szp_cuckoo_pause_chk`` asserts
+the bound on the pause and that no step runs from ``CMD_LOOKUP`` to
+``CMD_DECIDE``.
 
 A write in the cycle in which a read is presented ahead reaches the array
 before the read, and a tiled RAM forwards it from its staged write, so the read

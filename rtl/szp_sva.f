@@ -22,6 +22,7 @@ rtl/sva/szp_order_table_chk.sv
 rtl/sva/szp_exec_chk.sv
 rtl/sva/szp_cuckoo_core_chk.sv
 rtl/sva/szp_cuckoo_ahead_chk.sv
+rtl/sva/szp_cuckoo_pause_chk.sv
 rtl/sva/szp_lookup_freelist_chk.sv
 rtl/sva/szp_lookup_coid_chk.sv
 rtl/sva/szp_lookup_coid_location_chk.sv

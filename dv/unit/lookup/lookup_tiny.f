@@ -28,6 +28,7 @@ rtl/sva/szp_fifo_checker.sv
 rtl/sva/szp_common_bind.sv
 rtl/sva/szp_cuckoo_core_chk.sv
 rtl/sva/szp_cuckoo_ahead_chk.sv
+rtl/sva/szp_cuckoo_pause_chk.sv
 rtl/sva/szp_lookup_freelist_chk.sv
 rtl/sva/szp_lookup_coid_chk.sv
 rtl/sva/szp_lookup_coid_location_chk.sv
