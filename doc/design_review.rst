@@ -254,4 +254,4 @@ case yet.
      - The lookup still formed its slot RAM reads at S from the slot's keys through the hash, so the 1,024 tiles behind one way of a COID or positions lane of the large build were driven from logic of the read cycle, against the 810 ps their wires need (see C-19).
      - major
      - The slot RAMs are built with ``READ_AHEAD``. ``szp_issue`` shows the keys of the next slot on ``szp_slot_if`` from the records it holds and from framers that wait for a last beat, and each lane hashes them at S-1, so every tile reads from a register copy at S and the rows arrive at S+1 as before. Retries, commands and positions readbacks ask for a port a cycle ahead, a chain step picks its entry a cycle before its read, and gate cancels no longer look up. A positions readback takes only a slot that the preview showed free, because in any other slot its port went to an order that the framer may not complete, and the readback would read that order's rows.
-     - The lookup unit tests (``lookup_phantom``, ``lookup_race_phantom`` and ``lookup_churn_phantom`` show records that do not come), ``positions_readback_bubbles`` (fails at ``szp_cuckoo_ahead_chk`` without the readback rule), ``positions_capacity``, ``positions_churn``, ``positions_full_fill``, ``positions_fill_stash``, ``coid_churn``, ``coid_capacity``, ``coid_collide``, ``coid_stash``, ``duplicate_coid`` and its small form, ``instrument_eviction``, ``eviction_lookup``, ``eviction_chain_lookup``, ``accept_basic``, ``throughput_20k``, the framer and issue unit tests, ``kill_account``, ``kill_global``, ``gate_cancel_refused``, ``gate_cancel_replace_race``, ``random_kill_mix``, ``register_corner_cases``, ``counters_readback``, ``make synth-unit-small UNIT=szp_lookup`` (+106.7 ps with no failing endpoint, read address 1,730.6 ps and read enable 1,635.5 ps against 290 ps). ``make synth-unit-large UNIT=szp_lookup`` has not finished.
+     - The lookup unit tests (``lookup_phantom``, ``lookup_race_phantom`` and ``lookup_churn_phantom`` show records that do not come), ``positions_readback_bubbles`` and its large form on four sessions (both fail at ``szp_cuckoo_ahead_chk`` without the readback rule), ``positions_capacity``, ``positions_churn``, ``positions_full_fill``, ``positions_fill_stash``, ``coid_churn``, ``coid_capacity``, ``coid_collide``, ``coid_stash``, ``duplicate_coid`` and its small form, ``instrument_eviction``, ``eviction_lookup``, ``eviction_chain_lookup``, ``accept_basic``, ``throughput_20k``, the framer and issue unit tests, ``kill_account``, ``kill_global``, ``gate_cancel_refused``, ``gate_cancel_replace_race``, ``random_kill_mix``, ``register_corner_cases``, ``counters_readback``, ``make synth-unit-small UNIT=szp_lookup`` (+106.7 ps with no failing endpoint, read address 1,730.6 ps and read enable 1,635.5 ps against 290 ps). ``make synth-unit-large UNIT=szp_lookup`` has not finished.

@@ -259,7 +259,10 @@ class szp_test_positions_readback_bubbles extends szp_test;
     bring_up(8, 8);
 
     // Open one order on a pair that the traffic never names
-    account = env.clients[0].accounts.pop_back();
+    account = env.clients[0].accounts[$];
+    for (int session = 0; session < env.active_sessions; session++) begin
+      void'(env.clients[session].accounts.pop_back());
+    end
     instrument = env.clients[0].instruments[0];
     key = szp_gate_model::entry_key(account, instrument);
     step($sformatf("open order on account %0d, instrument %0d, with the venue silent", account,
@@ -272,11 +275,11 @@ class szp_test_positions_readback_bubbles extends szp_test;
     env.clients[0].sent.delete();
     if (!env.model.entries.exists(key)) szp_tb_log::error("the model holds no entry for the read pair");
 
-    step($sformatf("%0d records with %0d%% idle beats, reading the pair throughout", records,
-                   bubbles));
+    step($sformatf("%0d records on %0d sessions with %0d%% idle beats, reading the pair throughout",
+                   records, env.active_sessions, bubbles));
     fork
       begin
-        env.random_traffic(1, records, 0, bubbles);
+        env.random_traffic(env.active_sessions, records, 0, bubbles);
         done = 1;
       end
       while (!done) begin
