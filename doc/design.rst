@@ -609,7 +609,7 @@ the framers, through the same session multiplexer as the slot itself.
    * - ``ahead_exe_account``, ``ahead_exe_instrument``
      - Its keys
    * - ``ahead_rb_valid``
-     - The next slot holds no order that waits in ``szp_issue``, so a readback can take it
+     - No order is shown for the next slot, so a readback can take it
    * - ``ahead_rb_table``, ``ahead_rb_account``, ``ahead_rb_key``
      - The readback registers of ``szp_config``
 
@@ -619,9 +619,8 @@ A framer that has taken five beats of a record raises ``ahead`` on
 shown for the next slot. The last beat may not come in time, so a valid bit of
 the preview can be set for a slot that stays empty, and the read is then
 wasted. The positions table reads the readback's pair whenever
-``ahead_rb_valid`` is set, ``READ_TABLE`` selects the account-instrument
-ledger and no order is shown, because a readback request can appear in the
-slot itself.
+``ahead_rb_valid`` is set and ``READ_TABLE`` selects the account-instrument
+ledger, because a readback request can appear in the slot itself.
 
 Each read port goes to the slot's key if the preview shows one, otherwise to
 the lane's other key, otherwise to the chain. A lane looks up its slot key
@@ -639,19 +638,50 @@ reads their handle, and the decision judges them by the order verdict alone.
 A chain step picks its stash entry and a free port a cycle before the read, so
 a step takes four cycles: pick, read, decide and move. A change to the entry
 or to either of its buckets in the cycle of the pick or of the read aborts the
-step, as does a location read of the COID table in the cycle of the read. A
-step that started before an instrument command was accepted still decides, and
-the command waits in ``CMD_PAUSE`` until the move is done.
+step, as does a location read of the COID table in the cycle of the read.
+
+A chain step of the instrument table starts only in ``CMD_IDLE`` and
+``CMD_RESPOND``, but a step that started there still decides and moves when a
+command is accepted behind it, and the command waits in ``CMD_PAUSE`` until
+the move is done. With commands back to back, the step that starts in
+``CMD_RESPOND`` or ``CMD_IDLE`` always reaches its decision in the next
+command's ``CMD_PAUSE``, so dropping it there would stop the chain for as long
+as the commands last. The stash would then keep entries that have room in their
+buckets, and a later insert whose buckets are full would be refused for want of
+a stash entry. The rules of the hash tables allow that refusal, because eight
+instruments then share a row with it, but the chain is there to avoid it. The
+move breaks no rule. No step starts once the command is accepted, the pause
+lasts at most four cycles, and the command presents its own read only in
+``CMD_LOOKUP``, after the move is written. Order lookups during the pause
+follow the move as they do at any other time. ``szp_cuckoo_pause_chk`` asserts
+the bound on the pause and that no step runs from ``CMD_LOOKUP`` to
+``CMD_DECIDE``.
+
+A write in the cycle in which a read is presented ahead reaches the array
+before the read, and a tiled RAM forwards it from its staged write, so the read
+returns the row as it stands after that cycle. A write in the read cycle
+itself is missed, as it is by a read presented in its own cycle, and the
+lookup follows it, and the writes of the next cycle, through the moves, writes
+and removals that the core publishes. The three tables share
+``szp_cuckoo_core``, so this holds for each of them. The stash and the parked
+removals are registers read in the read cycle, so the preview does not reach
+them. A chain step aborts on a change in its pick cycle, although its read
+would see a bucket written then, because its stash entry can change in that
+cycle.
 
 ``szp_cuckoo_ahead_chk`` asserts that every lookup finds its port presented a
 cycle ahead with the rows of its own key, and that a chain read shares no port
 with a key of the slot.
 
-A positions readback can take a slot for which the preview showed an order
-that the framer did not complete in time. The positions table then reads that
-order's rows, and the readback's answer is wrong. The checker flags the case.
-None of the lookup, COID, positions, kill and register tests run on this tree
-reached it.
+A positions readback takes only a slot for which ``ahead_rb_valid`` was set a
+cycle before, because in any other slot the port of its lane went to an order.
+Without that rule it could take a slot for which the preview showed an order
+that the framer did not complete in time, and the positions table would read
+that order's rows and could report the pair absent. Readbacks of the other tables
+take any slot without an order. A positions readback therefore waits while
+every slot of the sessions shows an order, for example while the only session
+holds a record at its last beat. ``szp_issue_chk`` asserts both placement
+rules.
 
 COID deletes
 ~~~~~~~~~~~~
