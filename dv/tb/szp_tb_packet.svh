@@ -7,11 +7,13 @@ class szp_tb_packet;
   int gap;
   longint done_cycle_target;
   int bubble_percent;
+  int last_hold;
 
   function new();
     gap = 0;
     done_cycle_target = -1;
     bubble_percent = 0;
+    last_hold = 0;
   endfunction
 
   // Six well-formed beats from a record image

@@ -60,7 +60,7 @@ class szp_tb_stream_driver;
 
     // Start so that the last beat lands on the target cycle when the sink is ready
     if (packet.done_cycle_target >= 0) begin
-      while (vif.cycle < packet.done_cycle_target - packet.data.size()) begin
+      while (vif.cycle < packet.done_cycle_target - packet.data.size() - packet.last_hold) begin
         vif.tvalid <= 0;
         @(posedge vif.clk);
         if (vif.rst) begin
@@ -71,6 +71,17 @@ class szp_tb_stream_driver;
     end
 
     foreach (packet.data[beat]) begin
+      // Hold the last beat back with tvalid low
+      if (beat > 0 && beat == packet.data.size() - 1) begin
+        repeat (packet.last_hold) begin
+          vif.tvalid <= 0;
+          @(posedge vif.clk);
+          if (vif.rst) begin
+            active = 0;
+            return;
+          end
+        end
+      end
       if (beat > 0 && packet.bubble_percent > 0 && $urandom_range(99) < packet.bubble_percent) begin
         vif.tvalid <= 0;
         @(posedge vif.clk);
