@@ -25,5 +25,6 @@ package szp_test_pkg;
   `include "szp_test_registers.svh"
   `include "szp_test_references.svh"
   `include "szp_test_sweep.svh"
+  `include "szp_test_readback.svh"
   `include "szp_test_catalog.svh"
 endpackage
