@@ -1,7 +1,7 @@
 // Readbacks beside records in flight
 
 // Readbacks written while every active session holds the last beat of an order, of an execution
-// report or of both back. The framers have taken five beats of those records, so the slots that
+// report, of both or of an order record 12 beats long back. The framers have taken five beats of those records, so the slots that
 // the readbacks take can be ones for which a record was expected. Each readback must return its
 // own row as it stands after every earlier slot. The held records name other accounts, except
 // that orders held beside a positions readback alternate with other pairs of the read account.
@@ -15,6 +15,7 @@ class szp_test_readback_late_beat extends szp_test_timed;
   int table_select;
   bit hold_orders;
   bit hold_reports;
+  bit hold_long;
   int readbacks;
   int wrong;
   szp_txn read_order;
@@ -125,8 +126,14 @@ class szp_test_readback_late_beat extends szp_test_timed;
         recs[session] = env.clients[session].new_order(
             same_account ? ACCOUNT : ACCOUNT + 1 + session, env.instrument_id(OTHER_INSTRUMENT),
             session % 2, 1, PRICE, coid);
+
+        // Give a record that fails framing a sequence number of its own
+        if (hold_long) begin
+          env.clients[session].next_seq--;
+          recs[session].seq_num = recs[session].seq_num + 1000;
+        end
         env.decided[session].delete(recs[session].seq_num);
-        packet = szp_tb_packet::from_image(recs[session]);
+        packet = szp_tb_packet::from_image(recs[session], hold_long ? 12 : RECORD_BEATS);
         packet.done_cycle_target = done;
         packet.last_hold = hold;
         env.order_drivers[session].send(packet);
@@ -146,7 +153,7 @@ class szp_test_readback_late_beat extends szp_test_timed;
       return;
     end
     for (int session = 0; session < env.active_sessions; session++) begin
-      decision_of(session, recs[session], REASON_NONE,
+      decision_of(session, recs[session], hold_long ? REASON_MALFORMED_LENGTH : REASON_NONE,
                   $sformatf("order held %0d cycles before its last beat, session %0d", hold,
                             session), txns[session]);
     end
@@ -167,7 +174,8 @@ class szp_test_readback_late_beat extends szp_test_timed;
     void'($value$plusargs("hold=%d", hold));
     void'($value$plusargs("held=%s", held));
     void'($value$plusargs("read_table=%d", table_select));
-    hold_orders = held inside {"order", "both"};
+    hold_long = held == "long";
+    hold_orders = held inside {"order", "both", "long"};
     hold_reports = held inside {"report", "both"};
     venue_off();
     bring_up(8, 8);
