@@ -263,6 +263,10 @@ class szp_test_catalog;
         szp_test_handle_same_slot test = new(env);
         return test;
       end
+      "kill_late_beat": begin
+        szp_test_kill_late_beat test = new(env);
+        return test;
+      end
       "readback_late_beat": begin
         szp_test_readback_late_beat test = new(env);
         return test;

@@ -1948,3 +1948,67 @@ class szp_test_gate_cancel_exec_hold extends szp_test_kill_base;
     finish_kill_checks();
   endtask
 endclass
+
+// An account kill while every active session holds the last beat of an order back. The framers
+// have taken five beats of those orders, so the slots that the gate cancels need can be ones for
+// which an order was expected, and the s_ord hold keeps the last beats out until the gate cancels
+// have gone.
+class szp_test_kill_late_beat extends szp_test_kill_base;
+  localparam int TARGET = 3;
+  localparam int OTHER = 5;
+
+  function new(szp_tb_env env);
+    super.new(env);
+  endfunction
+
+  task run();
+    int hold = 800;
+    int orders = 12;
+    longint done;
+    longint last;
+    order_rec_t held[MAX_SESSIONS];
+    szp_txn txn;
+    void'($value$plusargs("hold=%d", hold));
+    void'($value$plusargs("orders=%d", orders));
+    venue_off();
+    bring_up(8, 8);
+    kill_setup();
+
+    step($sformatf("%0d orders of account %0d on each of %0d sessions", orders, TARGET,
+                   env.active_sessions));
+    for (int session = 0; session < env.active_sessions; session++) begin
+      for (int index = 0; index < orders; index++) place(session, TARGET, session * 100 + index,
+                                                          10 + index, 1000, txn);
+    end
+
+    step($sformatf("orders of account %0d with their last beats held %0d cycles", OTHER, hold));
+    done = env.cycle + 40 + hold;
+    for (int session = 0; session < env.active_sessions; session++) begin
+      szp_tb_packet packet;
+      u64_t coid;
+      held[session] = env.clients[session].new_order(OTHER, env.instrument_id(1), 0, 5, 1000, coid);
+      env.decided[session].delete(held[session].seq_num);
+      packet = szp_tb_packet::from_image(held[session]);
+      packet.done_cycle_target = done;
+      packet.last_hold = hold;
+      env.order_drivers[session].send(packet);
+    end
+    env.wait_until(done - hold + 4);
+
+    step($sformatf("kill account %0d while the last beats are held", TARGET));
+    kill_account(TARGET, 1);
+    wait_kill_done();
+    report_kill(last_kill(), "account kill beside held orders", last);
+    expect_reached(env.cycle < done, "gate cancels sent before the held beats were due");
+
+    for (int session = 0; session < env.active_sessions; session++) begin
+      env.wait_decision(session, held[session].seq_num, txn);
+      expect_reason(txn, REASON_NONE, $sformatf("held order of session %0d", session));
+    end
+
+    step("release");
+    kill_account(TARGET, 0);
+    env.wait_cycles(600);
+    finish_kill_checks();
+  endtask
+endclass
