@@ -3,7 +3,8 @@
 // Readbacks written while every active session holds the last beat of an order, of an execution
 // report, of both or of an order record 12 beats long back. The framers have taken five beats of those records, so the slots that
 // the readbacks take can be ones for which a record was expected. Each readback must return its
-// own row as it stands after every earlier slot. The held records name other accounts, except
+// own row as it stands after every earlier slot. With +instr_find an instrument find takes the
+// place of each readback and must find the read instrument at its index. The held records name other accounts, except
 // that orders held beside a positions readback alternate with other pairs of the read account.
 class szp_test_readback_late_beat extends szp_test_timed;
   localparam int ACCOUNT = 3;
@@ -16,6 +17,8 @@ class szp_test_readback_late_beat extends szp_test_timed;
   bit hold_orders;
   bit hold_reports;
   bit hold_long;
+  bit instr_find;
+  longint longest_find;
   int readbacks;
   int wrong;
   szp_txn read_order;
@@ -112,6 +115,21 @@ class szp_test_readback_late_beat extends szp_test_timed;
     end
   endtask
 
+  // Find the read instrument and check its index
+  task expect_find(string what);
+    logic [31:0] status;
+    longint data_cycle;
+    env.axil.write(REG_INSTR_CMD, 32'd3, data_cycle);
+    do env.read(REG_INSTR_STATUS, status); while (status[szp_tb_env::INSTR_BUSY]);
+    readbacks++;
+    if (env.cycle - data_cycle > longest_find) longest_find = env.cycle - data_cycle;
+    if (int'(status[6:4]) != szp_tb_env::INSTR_OK || int'(status[31:16]) != INSTRUMENT) begin
+      wrong++;
+      szp_tb_log::error($sformatf("%s (INSTR_CMD at cycle %0d): find result %0d index %0d",
+                                  what, data_cycle, status[6:4], status[31:16]));
+    end
+  endtask
+
   // Records of other accounts or pairs on every active session, each with its last beat held
   // back, and a readback written the given number of cycles into the hold
   task trial(int delay);
@@ -146,8 +164,13 @@ class szp_test_readback_late_beat extends szp_test_timed;
       end
     end
     env.wait_until(done - hold + delay);
-    expect_row($sformatf("readback written %0d cycles into a hold of the last beats due at cycle %0d",
-                         delay, done));
+    if (instr_find) begin
+      expect_find($sformatf("find written %0d cycles into a hold of the last beats due at cycle %0d",
+                            delay, done));
+    end else begin
+      expect_row($sformatf("readback written %0d cycles into a hold of the last beats due at cycle %0d",
+                           delay, done));
+    end
     if (!hold_orders) begin
       env.wait_quiet(4);
       return;
@@ -174,6 +197,7 @@ class szp_test_readback_late_beat extends szp_test_timed;
     void'($value$plusargs("hold=%d", hold));
     void'($value$plusargs("held=%s", held));
     void'($value$plusargs("read_table=%d", table_select));
+    instr_find = $test$plusargs("instr_find");
     hold_long = held == "long";
     hold_orders = held inside {"order", "both", "long"};
     hold_reports = held inside {"report", "both"};
@@ -197,12 +221,19 @@ class szp_test_readback_late_beat extends szp_test_timed;
     read_image = read_order.out_image;
     env.write(REG_READ_INDEX, table_select == 2 ? 32'(read_image.handle) : 32'(ACCOUNT));
     env.write(REG_READ_KEY, 32'(env.instrument_id(INSTRUMENT)));
-    expect_row("readback with no record in flight");
+    env.write(REG_INSTR_ID, 32'(env.instrument_id(INSTRUMENT)));
+    if (instr_find) expect_find("find with no record in flight");
+    else expect_row("readback with no record in flight");
 
     step($sformatf("%s readbacks 0 to %0d cycles into a hold of %0d cycles before the last beats of each %s",
                    names[table_select % 4], hold - 16, hold, held));
     for (int delay = 0; delay <= hold - 16; delay += 2) trial(delay);
-    step($sformatf("%0d readbacks, %0d wrong", readbacks, wrong));
+    if (instr_find) begin
+      step($sformatf("%0d finds, %0d wrong, the longest %0d cycles from its INSTR_CMD write",
+                     readbacks, wrong, longest_find));
+    end else begin
+      step($sformatf("%0d readbacks, %0d wrong", readbacks, wrong));
+    end
     report(0, EXEC_CANCELLED, read_order);
     for (int session = 0; session < env.active_sessions; session++) begin
       if (resting[session] != null) report(session, EXEC_CANCELLED, resting[session]);
