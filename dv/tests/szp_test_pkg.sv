@@ -26,5 +26,6 @@ package szp_test_pkg;
   `include "szp_test_references.svh"
   `include "szp_test_sweep.svh"
   `include "szp_test_ahead.svh"
+  `include "szp_test_readback.svh"
   `include "szp_test_catalog.svh"
 endpackage
