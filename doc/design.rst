@@ -143,6 +143,16 @@ the read, and the lane captures it at stage 3 and puts it in place of the row
 at S+4, as before. The execution lane reads at S with the report's handle and
 keeps the direct read of its own arrays.
 
+The execution lane follows the writes at L from S to L-1 in the same way,
+except an allocation. An allocation of the report's handle in that window marks
+the copy reallocated, and the report then matches nothing, even when it names
+the new order that takes the handle. A report therefore matches a new order
+only when its slot comes 11 cycles or more after the order's slot, which is
+the rule of the interface specification. A venue's report always comes later,
+because the venue learns the handle from the forwarded order. Taking the new
+order's row into the copy instead would need a second outcome at every stage
+from S+3 to L.
+
 The records of both lanes are declared in ``szp_order_lane_pkg``. Within
 ``szp_order_table``, ``szp_order_store`` holds the two halves and clears them
 after reset, ``szp_order_reserve`` forms the reservation change at stage 7,
@@ -155,8 +165,9 @@ products, releases and outcome variants of stages 5 to 7, and
 Requests ahead of a report
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An execution report sees every order record of earlier slots, so a replace or
-cancel of its order that is still in flight changes what the report does.
+An execution report sees every order record of earlier slots except a new
+order that has not reached L, so a replace or cancel of its order that is
+still in flight changes what the report does.
 
 .. list-table::
    :header-rows: 1

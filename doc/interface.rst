@@ -683,12 +683,18 @@ Execution reports
 
 A report matches an order when its ``handle`` names an order whose generation,
 COID, account, instrument and session equal the report's, and whose new order
-reached the ledger stage in an earlier slot. A report whose handle has been
-given to a new order by the time the report reaches the ledger stage matches
-nothing. ``EXEC_REPLACED``, ``EXEC_REPLACE_REJECTED`` and
-``EXEC_CANCEL_REJECTED`` take effect only when the request they answer was
-decided at least 8 slots before the report, and are flagged as unexpected
-otherwise (a venue cannot answer that fast). A report is applied at L whatever
+reached the ledger stage before the report's slot (the order's L is S-1 of the
+report or earlier). A report whose handle has been given to a new order by the
+time the report reaches the ledger stage matches nothing. A report therefore
+matches nothing when it names a new order whose slot is the report's own or up
+to 10 cycles before it. The gate reads the order in the report's slot, and a
+venue learns the handle only from the forwarded order at T+20, after that
+order's L, so a venue's report always comes late enough.
+
+``EXEC_REPLACED``, ``EXEC_REPLACE_REJECTED`` and ``EXEC_CANCEL_REJECTED`` take
+effect only when the request they answer was decided at least 8 slots before
+the report, and are flagged as unexpected otherwise (a venue cannot answer that
+fast). A report is applied at L whatever
 it says, and the following are flagged as anomalies (counted, and they raise
 the anomaly interrupt):
 

@@ -18,6 +18,7 @@ class szp_model_order;
   bit live;
   longint replace_slot;
   longint cancel_slot;
+  longint ledger;
 endclass
 
 class szp_model_account;
@@ -702,6 +703,7 @@ class szp_gate_model;
         order.filled = 0;
         order.price = rec.price;
         order.live = 0;
+        order.ledger = txn.slot + LEDGER_STAGE;
         orders[handle] = order;
         coid_map[txn.session][rec.coid] = handle;
         coid_rows.add(szp_model_hash::coid_key(txn.session, rec.coid));
@@ -993,7 +995,7 @@ class szp_gate_model;
     u64_t pair;
     if (txn.frame_reason != REASON_NONE) return 0;
     if (!(report.msg_type inside {EXEC_PARTIAL_FILL, EXEC_FILL})) return 0;
-    order = match_report(report, txn.session);
+    order = match_report(report, txn.session, txn.slot);
     if (order != null) pair = entry_key(order.account, order.instrument);
     else if (report.account < num_accounts) pair = entry_key(report.account, report.instrument);
     else return 0;
@@ -1054,7 +1056,7 @@ class szp_gate_model;
       return result;
     end
 
-    order = match_report(report, txn.session);
+    order = match_report(report, txn.session, txn.slot);
     result.matched = order != null;
     result.handle  = report.handle;
 
@@ -1145,10 +1147,13 @@ class szp_gate_model;
   endfunction
 
   // Order a report names by handle, generation, COID, account and session
-  function szp_model_order match_report(exec_rec_t report, int session);
+  // A report sees the handle's order only when that order's new order reached L before the
+  // report's slot
+  function szp_model_order match_report(exec_rec_t report, int session, longint slot);
     szp_model_order order;
     if (!orders.exists(report.handle)) return null;
     order = orders[report.handle];
+    if (order.ledger >= slot) return null;
     if (order.generation != report.generation || order.coid != report.coid ||
         order.account != report.account || order.instrument != report.instrument ||
         order.session != session) begin

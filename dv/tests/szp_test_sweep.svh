@@ -1,9 +1,9 @@
 // Records that meet on one order, handle or account in nearby slots
 
-// A report matches only an order whose new order reached the ledger stage in an earlier slot, and
-// the report of a slot takes effect before its order. A report that names the handle, generation
-// and COID that the slot's own new order is about to take therefore matches nothing, while the
-// same report one slot later matches the order.
+// A report matches only an order whose new order reached the ledger stage before the report's
+// slot, and the report of a slot takes effect before its order. A report that names the handle,
+// generation and COID that a new order is about to take therefore matches nothing while that
+// order is in flight, in its own slot or up to its ledger stage, and matches the order after it.
 class szp_test_handle_same_slot extends szp_test_timed;
   localparam int ACCOUNT_BASE = 4;
   localparam int INSTRUMENT = 2;
@@ -189,27 +189,48 @@ class szp_test_handle_same_slot extends szp_test_timed;
                  REASON_POSITION_LONG_LIMIT, "one past max_long after the fill", txn);
   endtask
 
-  // Partial fills from one to the given number of own slots after their orders, each checked
-  // against the flagged report count
+  // Partial fills from one to the given number of own slots after their orders. Each fill is
+  // expected to match only when its slot comes after the order's ledger stage, and otherwise to
+  // be unattributed, reach the position and leave the order untouched.
   task scan(int session, int slots);
     order_rec_t rec;
     szp_txn txn;
     int handle;
+    int unattributed_before;
     logic [31:0] count;
-    string matched = "";
+    longint position = 0;
+    string outcomes = "";
     for (int offset = 1; offset <= slots; offset++) begin
+      bit attributed = longint'(offset * env.num_sessions) > LEDGER_STAGE;
+      string what = $sformatf("fill %0d own slots after the order", offset);
       handle = env.model.next_fresh;
+      unattributed_before = env.model.anomaly_kinds[ANOMALY_UNATTRIBUTED];
       rec = buy(session, INSTRUMENT, 10);
       pair(session, rec, naming(session, EXEC_PARTIAL_FILL, rec, handle, 0, 1), offset,
-           REASON_NONE, $sformatf("order with a fill %0d own slots later", offset), txn);
+           REASON_NONE, {"order with a ", what}, txn);
+      expect_handle(txn, handle, {"order with a ", what});
+
+      // Check the flag, the model's kind and the state the fill leaves
       env.wait_cycles(int'(LEDGER_STAGE) + 4);
       env.read(REG_ANOMALY_COUNT, count);
-      matched = {matched, int'(count) == flagged ? " m" : " F"};
-      expect_flagged(0, $sformatf("fill %0d own slots after the order", offset));
+      outcomes = {outcomes, int'(count) == flagged ? " m" : " F"};
+      expect_flagged(attributed ? 0 : 1, what);
+      expect_reached(env.model.anomaly_kinds[ANOMALY_UNATTRIBUTED]
+                     == unattributed_before + (attributed ? 0 : 1),
+                     $sformatf("%s %s in the model", what,
+                               attributed ? "matched" : "unattributed"));
+      position += 1;
+      expect_position(session, INSTRUMENT, position, {what, " reaches the position"});
+      expect_order_state(txn, 1, attributed ? 1 : 0, (attributed ? 9 : 10) * PRICE,
+                         {"order after a ", what});
+
+      // End the order before the next distance
       report(session, EXEC_CANCELLED, txn);
+      expect_flagged(0, {"venue cancel after a ", what});
+      expect_order_state(txn, 0, attributed ? 1 : 0, 0, {"order cancelled after a ", what});
     end
     step($sformatf("session %0d: fills 1 to %0d own slots after their orders, m matched, F flagged:%s",
-                   session, slots, matched));
+                   session, slots, outcomes));
   endtask
 
   task run();
@@ -220,6 +241,10 @@ class szp_test_handle_same_slot extends szp_test_timed;
     // that has seen the forwarded order
     later = (32 + env.num_sessions - 1) / env.num_sessions;
     void'($value$plusargs("later=%d", later));
+    if (longint'(later * env.num_sessions) <= LEDGER_STAGE) begin
+      szp_tb_log::error($sformatf("+later=%0d puts the report at or before the ledger stage %s",
+                                  later, "of its order"));
+    end
     void'($value$plusargs("scan=%d", scan_slots));
     venue_off();
     bring_up(ACCOUNT_BASE + MAX_SESSIONS, 8);
