@@ -375,16 +375,45 @@ the exposure unit's stage-8 sums. ``order_write`` into ``szp_exec`` has
 runs from the same slot's product in ``exec_fwd`` through the stage-7 subtract
 into the stage-8 reservation registers. No placement has been run.
 
-On this tree ``make synth-unit-small UNIT=szp_exec`` maps the lane to 95,797
-cells with +105.5 ps after buffering. Its worst paths run from the stage-6
-partial products of the near request through their sum into the stage-7
-register. A path inside the lane has the same slack in the block timing as in the unit
+Both lanes take the magnitude of the slot's price at S. It is formed by an OR
+prefix tree over the bits below each bit, because the incrementer of the
+inverted price mapped to a ripple of ORs. On the tree before that change the
+order table's worst path in ``make synth-unit-small UNIT=szp_order_table`` ran
+from the slot's price through that ripple into the stage-1 register, with
++63.5 ps after buffering. The execution lane had +142.6 ps on that tree, with
+its worst path in the stage-6 product sum as in the table below. The change
+does not touch that sum, so its drop to +67.8 ps comes from a different mapping
+of the same logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth-unit-small`` on this tree, after buffering
+     - ``szp_order_table``
+     - ``szp_exec``
+   * - Cells
+     - 147,524 and 1,472 macros
+     - 96,075
+   * - Worst slack and failing endpoints
+     - +167.3, none
+     - +67.8, none
+   * - Worst path
+     - From the ``exec_fwd`` port into a lane register
+     - Stage-6 partial products through their sum into the stage-7 register
+   * - Slot's price into stage 1
+     - +513.7
+     - +599.6
+
+A path inside the lane has the same slack in the block timing as in the unit
 run, because both time the same buffered netlist with an ideal clock and no
 wires. A path that crosses into the lane does not, because ``order_write``
 leaves the order table about 1,000 ps into the cycle (from the free list's
 head for a new order) and not at the quarter period that the unit run
-assumes. The lane's netlist was timed in one OpenSTA run with the glue, the
-order table's netlist from its own unit run and the issue, decision, framer,
+assumes. On this tree the order table's unit run has every ``order_write`` bit
+by 1,180.4 ps into the cycle, and an OpenSTA run of the lane's netlist with
+those arrivals as input delays gives every path from ``order_write`` at least
++639.5 ps. On an earlier tree the lane's netlist was timed in one OpenSTA run
+with the glue, the order table's netlist from its own unit run and the issue, decision, framer,
 egress, rate and static netlists of a ``make synth-units-small`` run. Every
 path into the lane had at least +671.1 ps, from the free list's head through
 ``order_write`` into the stage-10 write bit, and every path from the lane into

@@ -148,9 +148,16 @@ package szp_order_pkg;
   localparam int unsigned READBACK_REPLACE_PENDING = 3;
   localparam int unsigned READBACK_CANCEL_PENDING = 4;
 
-  // Magnitude of a signed price
+  // Magnitude of a signed price. A negation inverts every bit above the lowest set bit, so the
+  // bits below each bit are ORed in a prefix tree of six levels. The incrementer of ~price
+  // mapped to a chain of ORs that took about 1.8 ns from the slot's price.
   function automatic logic [PRICE_W-1:0] price_magnitude(input logic [PRICE_W-1:0] price);
-    return price[PRICE_W-1] ? (~price + 1'b1) : price;
+    logic [PRICE_W-1:0] below;
+    below = {price[PRICE_W-2:0], 1'b0};
+    for (int shift = 1; shift < int'(PRICE_W); shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return price[PRICE_W-1] ? (price ^ below) : price;
   endfunction
 
   // Quantity left after a fill, never below zero
