@@ -166,7 +166,8 @@ module szp_config_epoch_formal
         .s_tlast(s_tlast[session]),
         .epoch(epoch),
         .out(ord_rec[session]),
-        .expected_seq(expected_seq[session])
+        .expected_seq(expected_seq[session]),
+        .update_written(1'b0)
     );
 
     assign exe_rec[session].valid = 1'b0;

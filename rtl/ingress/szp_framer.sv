@@ -18,8 +18,8 @@ module szp_framer
     input  logic             [EPOCH_W-1:0] epoch,
            szp_rec_if.framer               out,
     output logic             [  SEQ_W-1:0] expected_seq,
-    // Table writes are counted by the reference kind only, so other kinds leave this open
-    input  logic                           update_written = 1'b0
+    // Table writes are counted by the reference kind only
+    input  logic                           update_written
 );
 
   localparam int unsigned BEATS = (KIND == FRAMER_REFERENCE) ? REF_BEATS : RECORD_BEATS;

@@ -230,7 +230,8 @@ module szp_gate #(
         .s_tlast(s_ord_tlast[s]),
         .epoch(epoch),
         .out(ord_rec[s]),
-        .expected_seq(order_sequence[s])
+        .expected_seq(order_sequence[s]),
+        .update_written(1'b0)
     );
 
     szp_framer #(
@@ -247,7 +248,8 @@ module szp_gate #(
         .s_tlast(s_exe_tlast[s]),
         .epoch(epoch),
         .out(exe_rec[s]),
-        .expected_seq(execution_sequence[s])
+        .expected_seq(execution_sequence[s]),
+        .update_written(1'b0)
     );
 
     assign order_framed[s] = ord_rec[s].valid;

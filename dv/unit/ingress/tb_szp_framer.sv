@@ -189,7 +189,8 @@ module tb_szp_framer;
       .s_tlast     (s_tlast[ORDER]),
       .epoch       (epoch),
       .out         (ord_out),
-      .expected_seq(ord_seq)
+      .expected_seq(ord_seq),
+      .update_written(1'b0)
   );
 
   szp_framer #(
@@ -206,7 +207,8 @@ module tb_szp_framer;
       .s_tlast     (s_tlast[EXECUTION]),
       .epoch       (epoch),
       .out         (exe_out),
-      .expected_seq(exe_seq)
+      .expected_seq(exe_seq),
+      .update_written(1'b0)
   );
 
   szp_framer #(
