@@ -337,7 +337,11 @@ active session sends back-to-back orders on instruments that need a
 reference price, one session in the small build and four in
 ``reference_stalls_large``. In the runs of this tree it judged 3,616 stall
 cycles in the small build and 1,451 in the large build. Every one of them was
-a framing hold, so no test has yet shown two updates waiting at a stall.
+a framing hold. ``reference_hold_large`` sends reference updates against
+orders in eight slots of twelve on four sessions, so that orders show two
+updates waiting, and it checks that ``s_ref`` is held in each such cycle. In
+its run of the list seed, orders showed two waiting updates 8 times and
+``s_ref`` was held in all of them.
 On a copy of the testbench whose framing hold for ``s_ref`` was one cycle
 short, ``reference_stalls`` (seed of the list) failed with 3 stalls against
 the rule, the first at cycle 10,424, and 912 of the 915 cycles taken from the
@@ -639,11 +643,11 @@ part of CI.
 
 The layout flow runs unit by unit, because the whole block maps to about
 975,000 cells in the small build. A layout run here may take up to 40,000
-cells as synthesized (``PNR_CELL_LIMIT``), because a run of 60,000 cells needs
-18 GB and the machine is shared. ``make pnr UNIT=<module>`` synthesizes the
-unit with the flow, prints its cell and macro count, and stops with a failure
-when the count is over the limit. A unit runs at the small build's sizes where
-it fits and at reduced sizes that keep its logic depth where it does not. The
+cells as synthesized (``PNR_CELL_LIMIT``) when it shares the machine, and up
+to 60,000 when it runs alone. ``make pnr UNIT=<module>`` synthesizes the unit
+with the flow, prints its cell and macro count, and stops with a failure when
+the count is over the limit. A unit runs at the small build's sizes where it
+fits and at reduced sizes that keep its logic depth where it does not. The
 sizes are set in ``syn/config.mk``, and ``PNR_UNITS`` lists the units that
 fit, smallest first.
 
@@ -676,34 +680,52 @@ fit, smallest first.
      - no size parameter
    * - ``szp_config``
      - one session, 256 accounts, 4,096 instruments, 8,192 handles
-     - 37,935 with 66 macros
+     - 39,574 with 66 macros
      - the small build's sizes
    * - ``szp_kill_sweep``
      - one session, 16 accounts, 1,024 handles
-     - 39,843
+     - 40,167
      - 54,908 at the small build's sizes. The reduced sizes keep the 16
        banks of 32 handles that one step compares and shorten the walk to two
        rows.
    * - ``szp_audit``
      - 256 accounts
-     - 51,397 with 47 macros
-     - over the limit, not placed
+     - 51,840 with 47 macros
+     - run alone with ``PNR_CELL_LIMIT=60000``
    * - ``szp_static``
      - 4,096 instruments
-     - 46,226 with 96 macros
-     - over the limit, not placed
+     - 46,366 with 96 macros
+     - run alone with ``PNR_CELL_LIMIT=60000``
+   * - ``szp_order_table``
+     - 512 handles
+     - 101,777 with 92 macros
+     - over 60,000, not placed
+   * - ``szp_exec``
+     - 512 handles
+     - 100,595
+     - over 60,000, not placed
+   * - ``szp_lookup``
+     - 256 instruments, 512 handles
+     - 225,020 with 58 macros
+     - over 60,000, not placed
 
 The first step of ``make pnr UNIT=<module>`` prints these counts, and
 ``make gate-test UNIT=szp_kill_sweep`` prints the count at the small build's
 sizes. Reduced sizes do not help the audit and static units, because the audit
 FIFO, commit queue and carry memory and the 96-bit notional and collar
-products do not scale with the account or instrument count. The lookup, order
-table, exposure engine and execution lane have no layout size.
+products do not scale with the account or instrument count. The order table,
+execution lane and lookup keep their stages, banks and the depth of their
+hash and forwarding logic at 512 handles, and that logic, not the tables,
+makes most of their cells, so no size that keeps it fits a layout run here.
+The exposure unit has no layout size.
 
 The floorplan is sized at 40 % utilization of the synthesized area. The die
 edge holds about 10 pins per um on M4 and M5, so a unit with many port bits
 for its area needs a larger die. The issue unit (2,128 port bits) runs at 25 %
-and the kill sweep (9,260 port bits) at 9 %. A first issue run at 40 % stopped
+and the kill sweep (9,260 port bits) at 9 %. The configuration and audit units
+run at 30 %, because at 40 % detailed placement left 6 cells of the
+configuration unit unplaced and 262 hold buffers of the audit unit after
+clock tree synthesis. A first issue run at 40 % stopped
 in pin placement with 1,912 pin positions for its 2,128 pins. The decision's
 2,825 port bits just fit on its edge at 40 %.
 
@@ -730,9 +752,10 @@ route. The port hold budget of the SDC is the same at either margin.
 extracted wires, counts the nets without a wire and reads the router's DRC
 count, and it fails the target on any unrouted net, any DRC violation, any
 negative slack or any missing figure. The run time is the sum of the flow's
-stage times, on a machine shared with other jobs (a load of about 30 on 8
-cores). The table gives the runs of this tree with ``make pnr
-UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
+stage times, on a machine shared with other jobs (a load of 5 to 30 on 8
+cores). The table gives the runs with ``make pnr UNIT=<module> PNR_CORES=2``,
+with slack in ps and area in um^2. Only the hold slack at BC of the egress
+run was kept.
 
 .. list-table::
    :header-rows: 1
@@ -756,7 +779,7 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      - 0 of 5,230
      - 0
      - 47 min
-     - passed
+     - passed, before the slot preview
    * - ``szp_decision``
      - 11,985
      - 2,414.3
@@ -776,7 +799,7 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      - 0 of 9,990
      - 0
      - 28 min
-     - passed
+     - passed, before the slot preview
    * - ``szp_rate``
      - 20,692
      - 4,853.3
@@ -788,49 +811,57 @@ UNIT=<module> PNR_CORES=2``, with slack in ps and area in um^2.
      - 128 min
      - passed
    * - ``szp_egress``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - not recorded
+     - not recorded
+     - 0
+     - not recorded
+     - not recorded / +20.8
+     - 0
+     - 0
+     - not recorded
+     - passed
+
+The runs that did not pass stopped in the flow, so they have no routed
+figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Run
+     - Where it stopped
    * - ``szp_config``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - 40 %, earlier session
+     - detailed placement, 6 cells not placed
+   * - ``szp_config``
+     - 30 %, 52 min
+     - detailed placement, one input buffer (``input2355``) not placed
+   * - ``szp_audit``
+     - 40 %, alone with synthesis beside it, 56 min
+     - detailed placement inside clock tree synthesis, 262 hold buffers not
+       placed
+   * - ``szp_audit``
+     - 30 %
+     - started at the end of this tree's runs and not finished
+   * - ``szp_static``
+     - 40 %, 107 min
+     - global route, congestion left after 30 iterations (GRT-0116)
    * - ``szp_kill_sweep``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - 9 %
+     - global route passed; detailed route was stopped in its first iteration at 20.9 GB, because it took the memory that the CI run beside it needed
+
+The configuration, audit, static and kill sweep runs were made on the RTL of
+this tree's read ahead before the static unit's reference queue moved its
+hold into the reference framer, which changes neither the configuration,
+audit nor kill sweep sources. The framer and issue units were laid out before
+they carried the slot preview.
 
 Hold repair placed 2,568 buffers in the framer during clock tree synthesis and
 none after global route, and the routed framer keeps 21.9 ps of its 25 ps
 margin at BC. The decision took 4,006 and 57 hold buffers and keeps 16.9 ps at
 BC, the issue unit 1,978 and 53 and keeps 16.3 ps, and the rate unit 819 and
-none. Detailed route took 42 of the framer's 47 minutes, 21 of the issue
-unit's 28 and 102 of the decision's 120, where the router needed five passes
-(2,489, 323, 322, 3 and 0 violations, the largest share end-of-line keep-outs
-on M2). The runs peaked at 2.0 GB (framer), 3.6 GB (decision) and 5.2 GB
-(issue) and 7.6 GB (rate). The egress, configuration and kill sweep runs
-were not started, because at most two layout runs share the machine and the
-rate run took over two hours. The rate unit was laid out before its limit
-read ports gained the read-ahead signals, which it ties to zero. Run them with ``make
-pnr UNIT=<module>`` one at a time.
+none. The runs peaked at 2.0 GB (framer), 3.6 GB (decision), 5.2 GB (issue)
+and 7.6 GB (rate).
 
 ``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
 Verilog with the platform's cell models, from unknown values through reset,
@@ -860,162 +891,209 @@ found a reject that matched no record.
 Without ``UNIT``, ``make pnr``, ``make gate-sim`` and ``make gate-test`` run
 every unit of ``PNR_UNITS`` in turn. Each of the gate targets uses the flow's
 synthesized netlist (``1_2_yosys.v``), so it can run as soon as the synthesis
-step of a unit's layout run is done. The results of this tree are listed
-below. Each gate-level test build took 11 to 24 minutes on the shared machine.
+step of a unit's layout run is done.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - ``make gate-sim``
-     - ``make gate-test``, ``accept_basic``
-     - ``make gate-test``, ``kill_account``
+     - ``make gate-test``, ``accept_basic`` and ``kill_account``
+     - Tree
    * - ``szp_framer``
      - passed
      - passed
-     - passed
-   * - ``szp_decision``
-     - passed
-     - passed
-     - passed
+     - this tree
    * - ``szp_issue``
      - passed
      - passed
+     - this tree
+   * - ``szp_decision``
      - passed
+     - passed
+     - earlier, same decision sources
    * - ``szp_rate``
      - passed
      - passed
-     - passed
+     - earlier, before the limit read ports gained the read-ahead signals
    * - ``szp_egress``
      - passed
      - passed
-     - passed
+     - earlier, same egress sources
    * - ``szp_config``
      - passed
      - passed
-     - passed
+     - earlier, same configuration sources
    * - ``szp_kill_sweep``
      - passed
      - passed
-     - passed
+     - same kill sweep sources; ``gate-test`` before the sweep's row was
+       chosen a cycle ahead
 
 The kill sweep's ``make gate-sim`` ran its layout netlist at 16 accounts and
-1,024 handles, and its ``make gate-test`` the netlist at the small build's
-sizes. The RTL of the configuration unit changed its outputs only 3 times in
-the 4,000 random cycles of ``make gate-sim``, so that compare shows little
-beyond reset. The epoch checker bound to ``szp_gate`` probes inside
-``u_config``, so ``make gate-test UNIT=szp_config`` leaves it out of the
-build.
-
-The gate-level runs of the configuration unit and the kill sweep were made on
-their RTL before their last changes (the instrument limit
-table's read ahead and the sweep's row chosen a cycle ahead) and have not been
-repeated. The framer, decision and issue units were laid out from sources that
-this tree leaves unchanged apart from the RAM wrappers' read-ahead option,
-which the decision's tables leave off.
+1,024 handles, and compared 252,812 of 254,016 output bits over 4,000 cycles
+with no mismatch. Its ``make gate-test`` takes the netlist at the small
+build's sizes. The framer's ``make gate-sim`` compared 2,019,710 of 2,036,160
+output bits with no mismatch. The RTL of the configuration unit changed its
+outputs only 3 times in the 4,000 random cycles of ``make gate-sim``, so that
+compare shows little beyond reset. The epoch checker bound to ``szp_gate``
+probes inside ``u_config``, so ``make gate-test UNIT=szp_config`` leaves it
+out of the build.
 
 Results of this tree
 --------------------
 
 The README gives one line per figure. This section says how each was taken
-and what was not run. Every run below was made on this tree's RTL unless it
-says otherwise, on a shared 8-core machine.
+and what was not run, on a shared 8-core machine.
 
-``.ci/run`` ran on a fresh clone of this tree with an empty ``HOME``
-and all eight cores (``JOBS`` is the core count), while synthesis ran beside
-it, and passed in 1,033 s: lint 23 s, elab 54 s, formal 166 s, test 677 s,
-coverage 6 s and mutants 107 s. ``make test`` passed 246 of its 248 tests,
-the other two being the known issue of the mass cancel on one session, and
-every one of the 127 top-level tests measured a latency of 20 and 20. It was not repeated on two cores for this tree.
-An earlier tree took 5,318 s on two pinned cores with ``JOBS=2``, of which the
-test stage took 3,878 s, because the top-level testbench builds take about
-3,500 CPU seconds and the runs about 3,900, and each large-build test spends
-about 21 CPU seconds clearing 65,536 handles after reset at about 3,500
-cycles a second.
+@@CIPARA@@
 
-``make test-long`` ran its 21 tests on this tree's RTL with three jobs, and
-all of them passed. ``throughput_200k`` sent 200,000 orders and 199,326 reports
-on four sessions in 300,250 cycles with 236 commits, with no cycle of
-``tvalid`` high and ``tready`` low on any input and a latency of 20 and 20.
-``throughput_200k_three_sessions`` sent 199,998 orders and 199,733 reports in
-400,340 cycles, also without backpressure.
+``make test-long`` was not run on this tree. Its last full run, on an earlier
+tree, passed all of its tests, and ``throughput_200k`` sent 200,000 orders
+and 199,326 reports on four sessions in 300,250 cycles with 236 commits, with
+no cycle of ``tvalid`` high and ``tready`` low on any input. The two large
+forms that moved there on this tree passed from ``dv/tests_long.list`` with
+their list seeds. ``make formal-long`` was not run on this tree.
 
-``make formal`` proves its 15 tasks in CI. ``make formal-long`` was not run as
-one target on this tree. Its new tasks were run one by one: the narrow-ledger exposure tasks to 22 cycles (order
-1,253 s, release 2,276 s, net 996 s, each with ``bitwuzla``) and the epoch
-reads with a free staging hold to 26 cycles (1,563 s). The Formal proofs
-guide gives the depths and the argument that carries the narrow ledger to
-full width.
+Beyond the list, the small build's eight broadest random tests ran with 40
+seeds each, and six large-build random tests with 5 to 8 seeds each, on the tree
+before the last fixes of the lookup, the order table and the reference
+framer, and every run passed. The reference framer's count was checked by
+planting three faults in copies of it (an index compare off by one, a table
+write pulse dropped and a hold level of 3), each of which a test or an
+assertion caught.
 
-Each unit of the small build was synthesized and timed on this tree's RTL
-in one run of ``make synth-units-small``, which also checked every connection
-between units with feed-throughs traced. Every one of the 16 unit instances
-meets the clock after buffering. The least slack is the exposure unit's
-(+100.9 ps, 301,631 cells and 1,188 macros), followed by the order table
-(+139.2 ps), the lookup (+145.6 ps) and the execution lane (+303.7 ps). The
-check found 13,237 port-bit connections between units and 8,306 chains through
-feed-throughs (13 of them with a bounded input-to-output slack), with a worst
-slack of +191.7 ps (``lookup.ord_ai_write_valid`` into the exposure unit) and
-none failing. The run took about 55 minutes. The large build's units were timed
-one at a time with ``make synth-unit-large UNIT=<unit>``, some of them on
-earlier trees as the table says, because one run of the largest units takes
-two to three hours.
+``make synth-large`` ran on the tree with the reads a cycle ahead of the
+lookup and the order table, before the positions readback's slot choice,
+the reference framer's count and the price magnitude's prefix tree. It
+elaborated the build in about 20 minutes, synthesized the 28 units three at
+a time in about 2 hours and timed the block in OpenSTA in about 20 minutes. The whole block misses by 44.4 ps on 2
+endpoints, both inside ``u_exec`` (``ex`` to ``ex``). Paths from one unit
+into another have +32.2 ps (``u_lookup`` to ``u_exposure``), and hold at the
+fast corner has +9.4 ps. ``make synth-units-small`` ran on the same tree and
+gives -52.1 ps on 3 endpoints inside ``u_exec`` (``ex`` to
+``link.exec_fwd``), +92.3 ps between units and +9.4 ps hold. The execution
+lane synthesized alone with ``make synth-unit-small`` on this tree has
++67.8 ps and the order table +167.3 ps, so the lane's margin moves by about
+100 ps between runs of the same sources.
 
 .. list-table::
    :header-rows: 1
 
    * - Large unit
-     - Tree
      - Cells
      - Macros
-     - Worst slack after buffering
+     - Area (um^2)
+     - Worst slack after buffering, own port budget
      - Failing endpoints
-   * - ``szp_kill``
-     - this tree's sweep, before one always-true term was dropped from its
-       visit accept
-     - 1,154,219
-     - 384
-     - +341.6 ps
-     - 0
-   * - ``szp_config``
-     - with the instrument table's read ahead, before its read-ahead port
-       was driven only where a table reads ahead
-     - 50,728
-     - 540
-     - +678.2 ps
-     - 0
-   * - ``szp_lookup``
-     - before the rows were chosen after the hash and the positions full
-       flag was registered
-     - 298,319
-     - 7,936
-     - +76.1 ps
-     - 0
-   * - ``szp_order_table``
-     - before the exchange with the execution lane was registered
-     - 523,517
-     - 11,776
-     - -85.1 ps
-     - 147, all from ``link.exec_fwd``
+     - Read address / read enable slack
    * - ``szp_exposure``
-     - an earlier tree
-     - 593,043
+     - 599,393
      - 9,792
-     - +163.7 ps
+     - 2,796,548
+     - -56.7 ps
+     - 45, from the ports ``lookup.exe_ai_write_valid`` and ``order_ctx.sell``
+     - 1,687.1 / 1,419.7 ps, needs 1,610 ps
+   * - ``szp_order_table``
+     - 538,001
+     - 11,776
+     - 3,334,444
+     - +156.8 ps
      - 0
+     - 1,642.8 / 1,492.6 ps, needs 1,890 ps
+   * - ``szp_lookup``
+     - 309,244
+     - 7,936
+     - 2,237,260
+     - +75.4 ps
+     - 0
+     - 1,611.2 / 1,548.2 ps, needs 810 ps
+   * - ``szp_kill``
+     - 233,519
+     - 512
+     - 187,467
+     - +378.5 ps
+     - 0
+     - 1,568.6 / 1,186.7 ps
+   * - ``szp_exec``
+     - 95,826
+     - 0
+     - 13,228
+     - -44.4 ps
+     - 2
+     - no macro
+   * - ``szp_static``
+     - 66,584
+     - 768
+     - 221,443
+     - +759.4 ps
+     - 0
+     -
    * - ``szp_audit``
-     - an earlier tree
-     - 58,068
+     - 58,221
      - 377
-     - +846.0 ps
+     - 111,622
+     - +888.2 ps
      - 0
+     -
+   * - ``szp_config``
+     - 50,619
+     - 540
+     - 1,819,363
+     - +754.5 ps
+     - 0
+     -
+   * - ``szp_rate``
+     - 23,463
+     - 96
+     - 30,207
+     - +503.7 ps
+     - 0
+     -
+   * - ``szp_egress``, each of 4
+     - 22,708 to 22,864
+     - 0
+     - 3,424
+     - +910.3 ps
+     - 0
+     -
+   * - ``szp_issue``
+     - 19,900
+     - 0
+     - 2,861
+     - +788.5 ps
+     - 0
+     -
+   * - ``szp_egress_cancel``, each of 4
+     - 7,302 to 7,389
+     - 0
+     - 1,077
+     - +433.9 ps
+     - 0
+     -
+   * - ``szp_decision``
+     - 5,023
+     - 9
+     - 1,867
+     - +947.0 ps
+     - 0
+     -
+   * - ``szp_framer``, each of 9
+     - 746 to 1,753
+     - 0
+     - 305
+     - +855.7 ps
+     - 0
+     -
 
-The large order table's Yosys pass took 7,654 s and peaked at 5.0 GB, and the
-large lookup's took 4,679 s at 3.5 GB. Their read address pins had 1,397.9 ps
-(``raddr_in``) and 1,272.7 ps (``ren_in``) against the 1,890 ps that the order
-table's tiles need, and 194.4 ps and 95.4 ps against the lookup's 810 ps. The
-other large units were met on earlier trees and their sources changed little
-since.
+The read slacks are the worst of each pin kind over every tile of the unit,
+as ``make synth`` prints them, so a unit's figure may come from a smaller
+table than the one whose need is given. The exposure unit's 45 failing
+endpoints are port paths timed against a quarter of the period, and the same
+paths meet in the whole-block run. The per-unit netlists are flattened apart
+from the RAM register copies, so no unit's largest submodules are reported.
+The large order table's Yosys pass took 6,071 s, the exposure unit's 4,294 s
+and the lookup's 3,556 s.
 
 Known issues
 ------------
@@ -1029,37 +1107,41 @@ Targets and timing
   Tk+6,175 against Tk+6,000. A gate cancel is six beats, so 1,000 gate cancels
   on one ``m_ord`` need 6,000 cycles by themselves. Spread over four sessions
   the same kill ends at Tk+1,675 (``mass_cancel_spread``).
-* The large order table has not been timed on this tree's RTL, because one
-  run takes about two and a half hours. On the tree before the exchange was
-  registered it missed by 85.1 ps on 147 endpoints, all on the paths from
-  ``link.exec_fwd`` that the registered exchange removes. The small build's
-  order table meets the clock on this tree's RTL.
-* A tiled RAM's read address must keep a slack after buffering of at least
-  the wire delay across its tiles (Read address timing in the design
-  description). The large exposure ledger has 1,210.2 ps against 1,610 ps,
-  the large lookup 194.4 ps against 810 ps and the large order table
-  1,397.9 ps against 1,890 ps, because these readers form the address in the
-  read cycle. The wrappers can read a cycle ahead from register copies, but
-  these three units do not yet present their reads a cycle early. The lookup
-  and order table figures are from the trees given above.
-* The ``s_exe`` hold path from the kill unit into the framers, top-level glue
-  and the wires between units are not timed, because no whole-block run was
-  made.
+* The whole block misses the clock inside the execution lane, by 44.4 ps on 2
+  endpoints in the large build and 52.1 ps on 3 in the small build. The first
+  small-build run missed by 18.7 ps on the same lane. The lane's product sum
+  and its forwarding exchange were not restructured, and the lane alone meets
+  the clock with +67.8 ps in another run of the same sources, so its margin
+  is within the spread of mapping.
+* The large exposure unit misses by 56.7 ps as a unit, on paths from its
+  ports ``lookup.exe_ai_write_valid`` and ``order_ctx.sell`` timed against a
+  quarter of the period. The whole-block run times the same paths from their
+  registers in the lookup and the order table, and they meet.
+* A tiled RAM's read address and read enable must keep a slack after
+  buffering of at least the wire delay across its tiles (Read address timing
+  in the design description). After the reads a cycle ahead the large lookup
+  meets its 810 ps with 1,548.2 ps, but the order table has 1,492.6 ps against
+  1,890 ps (1,272.7 ps before) and the exposure unit 1,419.7 ps against
+  1,610 ps (1,210.2 ps before). Both are the worst read enable of the whole
+  unit, which includes tables still read with an address formed at S or L,
+  such as the execution lane's read of the order table and the exposure
+  ledger's tag tables. No per-table figure was taken in the large build.
+* Two-core CI: @@TWOCOREDETAIL@@
 
 Layout and gate level
 ~~~~~~~~~~~~~~~~~~~~~
 
-* ``make pnr`` passed for the framer, decision, issue and rate units. The
-  egress, configuration and kill sweep runs were not started, because layout
-  runs of 20,000 to 40,000 cells take one to two hours each on the shared
-  machine.
-* The audit (51,397 cells) and static (46,226 cells) units are over the
-  40,000-cell limit of a layout run here, and the lookup, order table,
-  exposure and execution lane have no layout size.
-* The gate-level runs of the configuration unit and the kill sweep were made
-  on their RTL before their last changes. The configuration
-  unit's ``make gate-sim`` compare saw only 3 output changes in 4,000 random
-  cycles.
+* ``make pnr`` passed for the framer, decision, issue, rate and egress units.
+  The configuration unit failed detailed placement at 40 % and at 30 %, the
+  second time on one input buffer. The audit unit failed to place 262 hold
+  buffers at 40 %, and its second run at 30 % did not finish within this
+  tree's runs. The static unit failed global route with congestion at 40 %
+  in its only run. The kill sweep reached detailed route and was stopped there at 20.9 GB in its first iteration, its only run.
+* The order table, execution lane and lookup map to 101,777, 100,595 and
+  225,020 cells at 512 handles, over the 60,000 cells that a layout run takes
+  on this machine.
+* The framer and issue layouts were made before the slot preview and the
+  reference framer's count. Their gate-level runs are of this tree.
 
 Proofs
 ~~~~~~
@@ -1104,6 +1186,15 @@ Testbench
   specification.
 * The reset tests ``reset_registers``, ``register_refusals`` and
   ``reset_first_edge`` have no large-build form.
+* The hold of ``s_ref`` with two reference updates waiting is reached by
+  ``reference_hold_large`` only. With one session the reference table is read
+  at most one cycle in six, so every update is written before the next can
+  complete, and a planted hold level of 3 passes ``reference_stalls``.
+* In ``read_ahead`` the model accepts ``CAPACITY_COID`` for nearly every
+  reused COID, because four or more orders end within 256 cycles, so a design
+  that refused some of them that way would pass. The test counts its aimed
+  cases from outcomes, and the cycle at which an instrument command takes
+  effect is not seen at the ports.
 
 Specification and design choices
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1122,3 +1213,21 @@ Specification and design choices
 * A RAM wrapper's staged write can land once at the first clock edge of reset
   from power-up register values, because the staged enable is reset only from
   that edge. The tables are cleared after reset, so no row survives it.
+* A report matches an order only when the order's new order reached its
+  ledger stage before the report's slot (Execution reports in the
+  specification). A report up to 10 cycles behind its new order matches
+  nothing, because the order lane's state is written at L and forwarding it
+  into the execution lane would double the outcome at every stage. A venue
+  learns the handle from the forwarded order at T+20, so it cannot answer
+  that fast. ``handle_next_slot`` checks both sides of the boundary.
+* A positions readback takes only a slot that the preview of the next slot
+  shows free of orders, and an instrument find waits the same way, so a
+  client that holds the last beat of a record delays them for as long as it
+  holds it. The specification gives no bound on readback latency. The longest
+  find seen was 208 cycles behind a 200-cycle hold.
+* ``config_busy`` is the OR in ``u_config`` of the units' registered
+  initialization flags, and it reaches every framer's ``s_tready`` in the same
+  cycle, so that path crosses two unit boundaries. It has not been registered
+  yet, because one more cycle of hold at the end of initialization would
+  move the first cycle that each port takes a beat.
+

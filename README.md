@@ -55,60 +55,68 @@ and known issue in `doc/verification.rst`.
 installs what it needs and runs it one target at a time. It needs Verilator
 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, Yices, Bitwuzla, ccache
 and Python 3. Before a release you also run `make test-long` and
-`make formal-long`. `make synth-units-small`, `make synth-unit-large UNIT=<unit>`,
+`make formal-long`, and `make synth-large` for the large build's timing.
+`make synth-large`, `make synth-units-small`, `make synth-unit-large UNIT=<unit>`,
 `make pnr`, `make gate-sim` and `make gate-test` need the OpenROAD flow with its
 ASAP7 platform (`FLOW_HOME`), and `make model` needs Debian's `rumur`.
 
 ## Results
 
-Measured on a shared 8-core machine, on this tree unless the row names an
-earlier one. How each figure was taken, and what was not run, is in the
-verification guide (Results of this tree). No release is named yet, because
-the layouts and figures of known issues 2 to 6 are still open.
+Release 1.0 is not named yet, because the audit, static and kill sweep layouts
+have had one finished run each and the execution lane misses the clock.
+
+Measured on a shared 8-core machine. The verification guide (Results of this
+tree) says how each figure was taken and which runs used an earlier tree.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Decision latency | 20 and 20 cycles | 20 and 20 in every decision of the 127 top-level tests | `make test` |
-| Backpressure, four sessions back to back | none over 200,000 orders | 0 cycles over 200,000 orders with 236 commits (`throughput_200k`), 0 over 20,000 in CI | `make test-long`, `make test` |
-| First record governed by a commit | completes at Tc+8 | Tc+8, also for a commit in a record's fourth beat | `make test` |
-| Mass cancel of 1,000 orders | within 6,000 cycles | Tk+1,675 over four sessions, Tk+6,061 and Tk+6,175 on one (known issue 1) | `make test` |
-| Open orders, large build | 65,536 | 65,536 (`table_capacity`) | `make test` |
-| Tests | every expect-pass test passes | 253 of 255, the other 2 known issue 1; long tests not rerun on this tree | `make test`, `make test-long` |
-| Proofs | every proof passes | 15 of 15; whole forwarding window at a 16-bit ledger, epoch reads to 26 cycles (known issues 8, 9) | `make formal`, `make formal-long` |
-| RTL coverage | 90 % of lines and branches, every cover point | 98.6 % and 98.6 % (large), 98.7 % and 98.6 % (small), no exclusion, 58 of 58 points | `make coverage` |
-| Mutants | every row killed or waived | 38 of 40 killed, M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
-| Lint and elaboration, both builds | clean | clean | `make lint`, `make elab` |
-| CI run | under 120 minutes, aim 30 | Passed in 1,420 s on eight cores on commit 18819b3; two cores known issue 19 | `bash .ci/run` |
-| Clock, small build, whole block in one OpenSTA run | no negative slack at 2,560 ps | -18.7 ps, 2 failing endpoints inside `u_exec` (`u_order_table` -55.3 ps as a unit); paths between units +250.7 ps; hold +9.4 ps. Tree before the exposure read ahead (known issue 2) | `make synth-units-small` |
-| Clock, large build, per unit | no negative slack at 2,560 ps | `szp_order_table` +141.8 ps (tree before the exposure read ahead), `szp_kill` +209.8 ps with 233,106 cells (was 1,154,219), `szp_config` +678.2 ps, `szp_lookup` +76.1 ps on earlier trees; `szp_exposure` not timed on this tree | `make synth-unit-large UNIT=<unit>` |
-| Exposure ledger read address, small build | 570 ps at the tiles | 2,228.8 ps (enable), read a cycle ahead | `make synth-unit-small UNIT=szp_exposure` |
-| Layout per unit | routed, no DRC, no negative slack at WC and BC | `szp_framer`, `szp_decision`, `szp_issue`, `szp_rate` and `szp_egress` pass (hold at BC +21.9, +16.9, +16.3, +27.1, +20.8 ps); others known issues 5, 6 | `make pnr` |
-| Gate-level netlists | leave reset known, pass top-level tests | framer, decision, issue, rate, egress, configuration and kill sweep pass `accept_basic` and `kill_account`; configuration repeated on this tree | `make gate-sim`, `make gate-test` |
+| Decision latency | 20 cycles | 20 in every decision of every top-level test | `make test` |
+| Backpressure, four sessions back to back | none over 200,000 orders | none over 20,000 orders; 200,000 last run on an earlier tree | `make test`, `make test-long` |
+| First record governed by a commit | completes at Tc+8 | Tc+8 | `make test` |
+| Mass cancel of 1,000 orders | within 6,000 cycles | Tk+1,675 over four sessions, over on one (known issue 1) | `make test` |
+| Open orders, large build | 65,536 | 65,536 | `make test` |
+| Tests | every expect-pass test passes | @@TESTS@@ | `make test` |
+| Proofs | every proof passes | @@FORMAL@@ (known issues 9, 10) | `make formal` |
+| RTL coverage | 90 % of lines and branches, every cover point | @@COVERAGE@@ | `make coverage` |
+| Mutants | every row killed or waived | @@MUTANTS@@ | `make mutants` |
+| Lint and elaboration | clean in both builds | clean | `make lint elab` |
+| CI run | under 120 min, aim 30 | @@CI@@ | `bash .ci/run` |
+| Clock, large build, whole block | no negative slack at 2,560 ps | -44.4 ps, 2 endpoints inside `u_exec`; between units +32.2 ps; hold +9.4 ps, on the tree before the last fixes (known issue 2) | `make synth-large` |
+| Clock, large build, per unit | no negative slack at 2,560 ps | 26 of 28 units met; `u_exposure` -56.7 ps, `u_exec` -44.4 ps (known issues 2, 3) | `make synth-large` |
+| Clock, small build, whole block | no negative slack at 2,560 ps | -52.1 ps, 3 endpoints in `u_exec`; between units +92.3 ps; hold +9.4 ps, on the tree before the last fixes (known issue 2) | `make synth-units-small` |
+| Read address margin, large build | wire delay across the tiles | lookup met (1,548.2 ps against 810 ps); order table and exposure short (known issue 4) | `make synth-large` |
+| Layout per unit | routed, no DRC, no negative slack at WC and BC | framer, decision, issue, rate and egress pass (hold at BC +21.9, +16.9, +16.3, +27.1, +20.8 ps); others known issues 5 to 8 | `make pnr` |
+| Gate-level netlists | leave reset known, pass top-level tests | framer, issue, decision, rate, egress, configuration and kill sweep pass `accept_basic` and `kill_account`; framer and issue on this tree | `make gate-sim`, `make gate-test` |
 
 ## Known issues
 
 1. `mass_cancel_single` and its large form miss 6,000 cycles, because 1,000 six-beat gate cancels on one `m_ord` need 6,000 cycles by themselves.
-2. Small-build block timing misses by 18.7 ps in `u_exec` and 55.3 ps in `u_order_table`, because the unit paths found by the new block run are not yet fixed.
-3. Read address margins of the large lookup and order table are missed, and the large exposure ledger is not timed since its read ahead, because those runs were not finished.
-4. The large build has no whole-block OpenSTA run, because `make synth-large` takes many hours.
-5. The configuration layout failed detailed placement on 6 cells, and the kill sweep maps to 40,167 cells, over the 40,000-cell layout limit.
-6. Audit and static layouts were not run, and the execution lane maps to 100,595 cells even at 512 handles, over the layout limit.
-7. The kill sweep's gate-level runs predate its last RTL change, because each gate-level build takes 11 to 24 minutes.
-8. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
-9. Epoch reads are proven to 26 cycles, short of the 36 that a read after a second commit needs, because deeper runs did not finish.
-10. The bounds behind the `CAPACITY_POSITIONS` and `CAPACITY_COID` free outcomes are argued and not proven, so their checks are weak under busy traffic.
-11. The order lane's write at L assumes that both lanes' copies of the order agree, which assertions check in simulation but no proof covers.
-12. The kill sweep's bound on each block read is argued after its added stage and not proven. The checker's tighter bound held in every test.
-13. `coid_stash` has no large form, because keys that share both rows of the large COID table take about 2^28 hashes each.
-14. After a gate cancel dropped at L, `s_ord` stalls are checked to a bound, because the specification gives that block read only by its bound.
-15. The `s_exe` hold check counts a gate cancel dropped at L only up to its ruling record's slot, because such a gate cancel shows no slot.
-16. The scoreboard's idle `m_aud` window and its handling of stalls pending at a reset are testbench margins, not figures of the specification.
-17. `s_ref` stalls are judged, but no test reached two waiting reference updates, so the hold of `s_ref` itself is untested.
-18. The reset and register refusal tests have no large-build form, because each large test spends about 21 CPU seconds clearing handles.
-19. Two-core CI was last measured at 5,533 s on an earlier tree, over the 30-minute aim, because the large-build tests simulate slowly.
+2. Block timing misses inside `u_exec` after two attempts (large -44.4 ps, small -52.1 ps), on its product and forwarding paths; paths between units meet.
+3. Large `u_exposure` misses by 56.7 ps as a unit against its port budget, though the same paths meet in the whole-block run.
+4. Large read-enable margins miss after two attempts: order table 1,492.6 ps of 1,890 ps, exposure 1,419.7 ps of 1,610 ps, because some reads still form their address late.
+5. The configuration layout fails detailed placement on one input buffer at 30 % after two attempts (six cells at 40 %), with 66 macros crowding its edge.
+6. Audit, static and kill sweep layouts have not passed (audit hold buffers unplaced, static congested, kill sweep route stopped at 20.9 GB), with one finished run each.
+7. The lookup, order table and execution lane map to 225,020, 101,777 and 100,595 cells at 512 handles, over the 60,000 cells a layout run takes here.
+8. The framer and issue layouts predate their slot preview and reference count, because each layout run takes one to two hours.
+9. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
+10. Epoch reads are proven to 26 cycles, short of the 36 that a read after a second commit needs, because deeper runs did not finish.
+11. The bounds behind the `CAPACITY_POSITIONS` and `CAPACITY_COID` free outcomes are argued and not proven, so their checks are weak under busy traffic.
+12. The order lane's write at L assumes that both lanes' copies of the order agree, which assertions check in simulation but no proof covers.
+13. The kill sweep's bound on each block read is argued after its added stage and not proven. The checker's tighter bound held in every test.
+14. `coid_stash` has no large form, because keys that share both rows of the large COID table take about 2^28 hashes each.
+15. After a gate cancel dropped at L, `s_ord` stalls are checked to a bound, because the specification gives that block read only by its bound.
+16. The `s_exe` hold check counts a gate cancel dropped at L only up to its ruling record's slot, because such a gate cancel shows no slot.
+17. The scoreboard's idle `m_aud` window and its handling of stalls pending at a reset are testbench margins, not figures of the specification.
+18. The reset and register refusal tests have no large-build form, because each large test spends about 12 CPU seconds clearing handles.
+19. @@TWOCORE@@
 20. A venue that refuses forever gets one gate cancel per refusal, because a limit would leave a live order under a kill without a cancel.
 21. A `COMMIT` write while 16 commit records wait is answered SLVERR, because the commit queue holds 16.
 22. Only accepted gate cancels are audited, because a gate cancel dropped at L leaves no output.
 23. Kill releases are refused while a sweep is pending or running, so that a release never lets a new order into a sweep.
 24. An execution-lane audit record carries the epoch in force at its L, because the slot carries no epoch for reports.
 25. A RAM wrapper's staged write can land once at the first edge of reset, because its enable resets from that edge. Tables are cleared afterwards.
+26. A report whose slot comes before its order's ledger stage matches nothing, because forwarding the new order would double every stage; no venue answers that fast.
+27. A positions readback or instrument find waits while a client holds a record's last beat, because it takes only a slot that the preview shows free.
+28. `config_busy` reaches every framer's `s_tready` through an OR in `u_config`, a path across two units in one cycle, because it was not yet registered.
+29. The two-waiting-updates hold of `s_ref` is tested in the large build only, because one session cannot make two reference updates wait.
+30. The large units' five largest submodules are not reported, because each unit netlist is flattened apart from its RAM register copies.
