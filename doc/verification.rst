@@ -946,7 +946,16 @@ Results of this tree
 The README gives one line per figure. This section says how each was taken
 and what was not run, on a shared 8-core machine.
 
-@@CIPARA@@
+``.ci/run`` ran on a fresh clone of commit ac8567d, whose sources are this
+tree's, with an empty ``HOME``, ``JOBS=2`` and the run pinned to two cores
+that no other job used, while layout runs used the other six. The compiler
+cache started empty. It passed in 2,740 s: lint 51 s, elab 29 s, formal
+166 s, test 2,064 s, coverage 8 s and mutants 421 s. ``make test`` passed 273
+of its 274 tests, the other being the known issue of the mass cancel on one
+session, and every top-level test measured a latency of 20 and 20.
+``make coverage`` found 98.7 % of lines and 98.7 % of branches in each build,
+with no exclusion, and all 58 cover points hit. ``make mutants`` killed 39 of
+its 41 rows, and the two waived rows (M020 and M027) survived as expected.
 
 ``make test-long`` was not run on this tree. Its last full run, on an earlier
 tree, passed all of its tests, and ``throughput_200k`` sent 200,000 orders
@@ -1126,7 +1135,13 @@ Targets and timing
   unit, which includes tables still read with an address formed at S or L,
   such as the execution lane's read of the order table and the exposure
   ledger's tag tables. No per-table figure was taken in the large build.
-* Two-core CI: @@TWOCOREDETAIL@@
+* ``.ci/run`` takes 2,740 s on two cores against the 30-minute aim. An
+  earlier tree took 5,533 s. The large forms whose small form checks the same
+  rule now run in ``make test-long``, and unit testbenches build two at a
+  time. About half of the test stage's CPU time goes to building the
+  testbenches, three quarters of that to the unit testbenches, and each
+  large-build test first spends about 12 CPU seconds on the handle sweep
+  after reset.
 
 Layout and gate level
 ~~~~~~~~~~~~~~~~~~~~~

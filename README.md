@@ -75,12 +75,12 @@ tree) says how each figure was taken and which runs used an earlier tree.
 | First record governed by a commit | completes at Tc+8 | Tc+8 | `make test` |
 | Mass cancel of 1,000 orders | within 6,000 cycles | Tk+1,675 over four sessions, over on one (known issue 1) | `make test` |
 | Open orders, large build | 65,536 | 65,536 | `make test` |
-| Tests | every expect-pass test passes | @@TESTS@@ | `make test` |
-| Proofs | every proof passes | @@FORMAL@@ (known issues 9, 10) | `make formal` |
-| RTL coverage | 90 % of lines and branches, every cover point | @@COVERAGE@@ | `make coverage` |
-| Mutants | every row killed or waived | @@MUTANTS@@ | `make mutants` |
+| Tests | every expect-pass test passes | 273 of 274, the other known issue 1 | `make test` |
+| Proofs | every proof passes | 15 of 15 (known issues 9, 10) | `make formal` |
+| RTL coverage | 90 % of lines and branches, every cover point | 98.7 % and 98.7 % in each build, no exclusion, 58 of 58 points | `make coverage` |
+| Mutants | every row killed or waived | 39 of 41 killed, M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
 | Lint and elaboration | clean in both builds | clean | `make lint elab` |
-| CI run | under 120 min, aim 30 | @@CI@@ | `bash .ci/run` |
+| CI run | under 120 min, aim 30 | passed in 2,740 s on two pinned cores with `JOBS=2` on commit ac8567d (known issue 19) | `bash .ci/run` |
 | Clock, large build, whole block | no negative slack at 2,560 ps | -44.4 ps, 2 endpoints inside `u_exec`; between units +32.2 ps; hold +9.4 ps, on the tree before the last fixes (known issue 2) | `make synth-large` |
 | Clock, large build, per unit | no negative slack at 2,560 ps | 26 of 28 units met; `u_exposure` -56.7 ps, `u_exec` -44.4 ps (known issues 2, 3) | `make synth-large` |
 | Clock, small build, whole block | no negative slack at 2,560 ps | -52.1 ps, 3 endpoints in `u_exec`; between units +92.3 ps; hold +9.4 ps, on the tree before the last fixes (known issue 2) | `make synth-units-small` |
@@ -91,11 +91,11 @@ tree) says how each figure was taken and which runs used an earlier tree.
 ## Known issues
 
 1. `mass_cancel_single` and its large form miss 6,000 cycles, because 1,000 six-beat gate cancels on one `m_ord` need 6,000 cycles by themselves.
-2. Block timing misses inside `u_exec` after two attempts (large -44.4 ps, small -52.1 ps), on its product and forwarding paths; paths between units meet.
+2. Block timing misses inside `u_exec` after two attempts (large -44.4 ps, small -52.1 ps), because its product and forwarding paths were not restructured.
 3. Large `u_exposure` misses by 56.7 ps as a unit against its port budget, though the same paths meet in the whole-block run.
 4. Large read-enable margins miss after two attempts: order table 1,492.6 ps of 1,890 ps, exposure 1,419.7 ps of 1,610 ps, because some reads still form their address late.
 5. The configuration layout fails detailed placement on one input buffer at 30 % after two attempts (six cells at 40 %), with 66 macros crowding its edge.
-6. Audit, static and kill sweep layouts have not passed (audit hold buffers unplaced, static congested, kill sweep route stopped at 20.9 GB), with one finished run each.
+6. Audit, static and kill sweep layouts have not passed in one finished run each: unplaced hold buffers, congestion, detailed route out of memory.
 7. The lookup, order table and execution lane map to 225,020, 101,777 and 100,595 cells at 512 handles, over the 60,000 cells a layout run takes here.
 8. The framer and issue layouts predate their slot preview and reference count, because each layout run takes one to two hours.
 9. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
@@ -108,7 +108,7 @@ tree) says how each figure was taken and which runs used an earlier tree.
 16. The `s_exe` hold check counts a gate cancel dropped at L only up to its ruling record's slot, because such a gate cancel shows no slot.
 17. The scoreboard's idle `m_aud` window and its handling of stalls pending at a reset are testbench margins, not figures of the specification.
 18. The reset and register refusal tests have no large-build form, because each large test spends about 12 CPU seconds clearing handles.
-19. @@TWOCORE@@
+19. Two-core CI takes 2,740 s against the 30-minute aim after two attempts, because large-build tests simulate slowly and builds take half the CPU.
 20. A venue that refuses forever gets one gate cancel per refusal, because a limit would leave a live order under a kill without a cancel.
 21. A `COMMIT` write while 16 commit records wait is answered SLVERR, because the commit queue holds 16.
 22. Only accepted gate cancels are audited, because a gate cancel dropped at L leaves no output.
