@@ -94,8 +94,8 @@ tree) says how each figure was taken and which runs used an earlier tree.
 2. Block timing misses inside `u_exec` after two attempts (large -44.4 ps, small -52.1 ps), because its product and forwarding paths were not restructured.
 3. Large `u_exposure` misses by 56.7 ps as a unit against its port budget, though the same paths meet in the whole-block run.
 4. Large read-enable margins miss after two attempts: order table 1,492.6 ps of 1,890 ps, exposure 1,419.7 ps of 1,610 ps, because some reads still form their address late.
-5. The configuration layout fails detailed placement on one input buffer at 30 % after two attempts (six cells at 40 %), with 66 macros crowding its edge.
-6. Audit, static and kill sweep layouts have not passed in one finished run each: unplaced hold buffers, congestion, detailed route out of memory.
+5. The configuration layout fails detailed placement on one input buffer at 30 % after two attempts (six cells at 40 %), because the legalizer found no site for it; the cause was not traced further.
+6. Audit, static and kill sweep layouts have not passed in one finished run each: unplaced hold buffers, route congestion, detailed route stopped at 20.9 GB.
 7. The lookup, order table and execution lane map to 225,020, 101,777 and 100,595 cells at 512 handles, over the 60,000 cells a layout run takes here.
 8. The framer and issue layouts predate their slot preview and reference count, because each layout run takes one to two hours.
 9. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
