@@ -66,10 +66,12 @@ UNIT_SDC = """# Unit timing constraints
 set period {period}
 create_clock -name clk -period $period [get_ports clk]
 
-# Budget every port alike
+# Budget every port alike, with the hold budget of the layout constraints
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay [expr {{{share} * $period}}] -clock clk $inputs
-set_output_delay [expr {{{share} * $period}}] -clock clk [all_outputs]
+set_input_delay -max [expr {{{share} * $period}}] -clock clk $inputs
+set_output_delay -max [expr {{{share} * $period}}] -clock clk [all_outputs]
+set_input_delay -min 100.0 -clock clk $inputs
+set_output_delay -min -100.0 -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3.898 [all_outputs]
 
