@@ -235,7 +235,7 @@ Execution report
    * - 0
      - 2
      - ``side``
-     - 0 buy, 1 sell (used for an unattributed fill)
+     - 0 buy, 1 sell. A value other than 1 reads as a buy.
    * - 0
      - 4-7
      - ``seq_num``
@@ -682,14 +682,16 @@ Execution reports
 ~~~~~~~~~~~~~~~~~
 
 A report matches an order when its ``handle`` names an order whose generation,
-COID, account, instrument and session equal the report's, and whose new order
-reached the ledger stage before the report's slot (the order's L is S-1 of the
-report or earlier). A report whose handle has been given to a new order by the
-time the report reaches the ledger stage matches nothing. A report therefore
-matches nothing when it names a new order whose slot is the report's own or up
-to 10 cycles before it. The gate reads the order in the report's slot, and a
-venue learns the handle only from the forwarded order at T+20, after that
-order's L, so a venue's report always comes late enough.
+COID, account, instrument, session and side equal the report's, and whose new
+order reached the ledger stage before the report's slot (the order's L is S-1
+of the report or earlier). A fill whose side differs from its order's is
+therefore an unattributed fill, and any other report with a differing side is
+unknown. A report whose handle has been given to a new order by the time the
+report reaches the ledger stage matches nothing. A report therefore matches
+nothing when it names a new order whose slot is the report's own or up to 10
+cycles before it. The gate reads the order in the report's slot, and a venue
+learns the handle only from the forwarded order at T+20, after that order's L,
+so a venue's report always comes late enough.
 
 ``EXEC_REPLACED``, ``EXEC_REPLACE_REJECTED`` and ``EXEC_CANCEL_REJECTED`` take
 effect only when the request they answer was decided at least 8 slots before
@@ -1348,12 +1350,12 @@ takes a slot two or more cycles after the refusing report's L, except where
 eight gate cancels after refused cancels have taken the session's slots in a
 row while a sweep match waited, in which case that match takes the next slot.
 Gate cancels after refused cancels of one session leave in the order of their
-reports. Gate cancels of different sessions are independent. A gate cancel's first beat comes at least
-``SESSION_CANCEL_GAP`` cycles after the first beat of the previous gate cancel
-of its session. It never interrupts another record on ``m_ord``, and it starts
-only when no decision of the session is due within its six beats. A gate cancel
-therefore never delays a decision, and every client record keeps its latency of
-20 cycles. The exact cycle of each gate cancel is otherwise free. With
+reports. Gate cancels of different sessions are independent. A gate cancel's
+first beat comes at least ``SESSION_CANCEL_GAP`` cycles after the first beat of
+the previous gate cancel of its session. It never interrupts another record on
+``m_ord``, and it starts only when no accept of the session is due on ``m_ord``
+within its six beats. A gate cancel therefore never delays a decision, and
+every client record keeps its latency of 20 cycles. The exact cycle of each gate cancel is otherwise free. With
 ``m_ord`` ready, the first beat of the *n*-th gate cancel that a kill sends on a
 session (counting from 1) comes no later than Tk + 320 + (*n* + *r*) times the
 session's ``SESSION_CANCEL_GAP``, as long as no other kill is in progress.
@@ -1608,15 +1610,16 @@ sequence of records and use ``audit_sequence`` to detect a gap.
 The audit FIFO holds 128 records: 112 places for the records of slots and 16
 for commit records. In every cycle that follows a cycle in which it holds 80 or
 more records of slots, counting those whose slot has passed L and that are on
-their way in, ``tready`` of every ``s_ord`` and ``s_exe`` is low and no gate
-cancel starts. Commits are not held. When this hold comes on, the FIFO holds at
-most 79 records of slots. A record whose last beat was accepted before the hold
-has its slot at most four cycles later, so the records of at most 16 more
-slots, at most 32 records, can still arrive. The records of slots therefore
-never take more than 111 of their 112 places, and commit records never more
-than their 16, so the FIFO never overflows however long ``m_aud_tready`` stays
-low. With ``m_aud_tready`` high the FIFO drains two records a cycle, as fast as
-the pipeline can make them, so the hold is reached only while the sink stalls.
+their way in but not those of the beat that ``m_aud`` presents, ``tready`` of
+every ``s_ord`` and ``s_exe`` is low and no gate cancel starts. Commits are not
+held. When this hold comes on, the FIFO holds at most 79 of the records that it
+counts. A record whose last beat was accepted before the hold has its slot at
+most four cycles later, so the records of at most 16 more slots, at most 32
+records, can still arrive. The records of slots therefore never take more than
+111 of their 112 places, and commit records never more than their 16, so the
+FIFO never overflows however long ``m_aud_tready`` stays low. With
+``m_aud_tready`` high the FIFO drains two records a cycle, as fast as the
+pipeline can make them, so the hold is reached only while the sink stalls.
 
 Flow control
 ------------
@@ -1886,7 +1889,8 @@ A readback travels through the pipeline in a slot with no order, so it
 returns the row as it stands after every record of earlier slots. Write
 ``READ_TABLE``, ``READ_INDEX`` and, for the account-instrument ledger,
 ``READ_KEY``, then write 1 to ``READ_CMD`` and poll ``READ_STATUS`` until busy
-clears. Hit is 0 when the account is out of range or the pair has no entry.
+clears. Hit is 0 when the account of the account ledger is out of range, or
+the pair has no entry.
 
 .. list-table::
    :header-rows: 1

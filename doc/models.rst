@@ -102,8 +102,8 @@ Properties
 What it leaves out
 ~~~~~~~~~~~~~~~~~~
 
-One account, one side and one handle, so ``ORDER_MISMATCH``, sells and the
-free-list order of several handles are not exercised. Static and exposure
+One account, one side and one handle, so ``ORDER_MISMATCH``, sells, report
+matching by side and the free-list order of several handles are not exercised. Static and exposure
 checks are not modeled, because a rejected record changes nothing. The second
 order's price is fixed at 1. Budgets cap a run at two cancels or replaces, one
 gate cancel and one faulty fill. Records are decided atomically, because
