@@ -49,14 +49,16 @@ the first rising edge at which ``rst`` is low after having been high. Every
 cycle number in this document counts from there.
 
 While ``rst`` is high, every ``tready`` and the AXI4-Lite ``awready``,
-``wready`` and ``arready`` are low, every ``tvalid``, ``bvalid`` and
-``rvalid`` is low, and ``irq`` is low. A reset discards every record in flight
-without a decision, clears every control register and every register-map field
-to its reset value, sets the epoch to 0, and restarts the session sequence
-numbers and the handle allocator. RAM contents are never assumed. After reset
-the block runs an initialization sweep that writes every valid bit, free list
-and ledger row. The sweep lasts ``INIT_CYCLES`` cycles (see `Initialization`_)
-and while it runs the block accepts no transfer on any port, as in reset.
+``wready`` and ``arready`` are low. Every ``tvalid``, ``bvalid``, ``rvalid``
+and ``irq`` is low from the first rising edge at which ``rst`` is high. These
+outputs are registered, so they can still be high in the cycle before that
+edge. A reset discards every record in flight without a decision, clears every
+control register and every register-map field to its reset value, sets the
+epoch to 0, and restarts the session sequence numbers and the handle allocator.
+RAM contents are never assumed. After reset the block runs an initialization
+sweep that writes every valid bit, free list and ledger row. The sweep lasts
+``INIT_CYCLES`` cycles (see `Initialization`_) and while it runs the block
+accepts no transfer on any port, as in reset.
 The first transfer on any port can be accepted in cycle ``INIT_CYCLES``.
 
 Ports
@@ -480,8 +482,10 @@ the reject reason:
 
 A record without ``tlast`` by its sixth beat is declared malformed at the sixth
 beat, which is its T, and the framer then accepts and discards beats up to and
-including ``tlast`` without another decision. The missing beats of a short
-record read as zero in its reject.
+including ``tlast`` without another decision. A reference record without
+``tlast`` on its second beat is declared malformed there, and its tail is
+discarded in the same way. The beats of a discarded tail are never held. The
+missing beats of a short record read as zero in its reject.
 
 Each order and execution stream expects sequence number 1 after reset. The
 expected number advances by one only when a record passes the length,
@@ -519,7 +523,8 @@ record with ``handle``, ``generation`` and ``epoch`` filled in and
 ``reason`` and ``flags`` zero. A reject is the input record with ``msg_type``
 set to 0x80 or'ed with the original type (0x80 alone when the type was not
 valid), ``reason`` and ``epoch`` set, and ``handle`` and ``generation`` of the
-matched order for a cancel or replace (zero otherwise).
+matched order for a cancel or replace that passes framing (zero otherwise). The
+matched order is the live order of the session with the record's COID.
 
 Reason codes
 ~~~~~~~~~~~~
@@ -694,11 +699,10 @@ learns the handle only from the forwarded order at T+20, after that order's L,
 so a venue's report always comes late enough.
 
 ``EXEC_REPLACED``, ``EXEC_REPLACE_REJECTED`` and ``EXEC_CANCEL_REJECTED`` take
-effect only when the request they answer was decided at least 8 slots before
-the report, and are flagged as unexpected otherwise (a venue cannot answer that
-fast). A report is applied at L whatever
-it says, and the following are flagged as anomalies (counted, and they raise
-the anomaly interrupt):
+effect only when the request they answer took its slot at least 8 cycles before
+the report's slot, and are flagged as unexpected otherwise (a venue cannot
+answer that fast). A report is applied at L whatever it says, and the following
+are flagged as anomalies (counted, and they raise the anomaly interrupt):
 
 .. list-table::
    :header-rows: 1
@@ -711,7 +715,7 @@ the anomaly interrupt):
    * - Late fill (matches a terminal order)
      - The fill reaches the position and net notional. Nothing is released.
    * - Unattributed fill (matches no order)
-     - The fill reaches the position and net notional of the account and instrument named in the report (using its ``side``). No order or reservation changes.
+     - The fill reaches the position and net notional of the account and instrument named in the report (using its ``side``). No order or reservation changes. A fill that names an account at or above ``NUM_ACCOUNTS`` changes only its pair's entry.
    * - Unknown (any other type matching no order)
      - No change
    * - Unexpected (a type the order's state does not expect, for example ``EXEC_REPLACED`` with no replace pending, or any non-fill report for a terminal order)
@@ -1044,7 +1048,8 @@ Software maps each instrument ID to an index below ``NUM_INSTRUMENTS`` of its
 choice. Write ``INSTR_ID`` and ``INSTR_INDEX`` and then ``INSTR_CMD`` (1 insert,
 2 delete, 3 find). ``INSTR_STATUS`` reads busy until the command ends and then
 its result: success, duplicate (insert of a present ID), full (the table could
-not take it), not found, or bad index.
+not take it), not found, or bad index. An insert whose index is not below
+``NUM_INSTRUMENTS`` ends with bad index, whether or not the ID is present.
 
 An instrument insert or delete meets orders in flight. An order whose slot
 comes before the command takes effect sees the old table, an order whose slot
@@ -1229,8 +1234,10 @@ Cancel on disconnect is a session kill made by the gate. When bit 0 of the
 session's ``SESSION_CONTROL`` is set, the first cycle in which ``link_up[s]``
 is sampled low after having been high is the kill's Tk. Bit *s* of
 ``KILL_SESSION`` reads 1 from Tk+1 and you release the session by clearing it.
-A falling ``link_up`` of a session that is already killed does nothing, and
-rising ``link_up`` releases nothing.
+A falling ``link_up`` of a session whose ``KILL_SESSION`` bit is already set
+does nothing, and rising ``link_up`` releases nothing. A global kill does not
+count here, so under a global kill a falling ``link_up`` still kills its
+session.
 
 Decisions under a kill
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1297,7 +1304,7 @@ state. Every other field is zero.
    * - ``session``, ``side``, ``coid``, ``account``, ``instrument``
      - Those of the order
    * - ``price``, ``quantity``
-     - The order's current terms (a pending replace is not applied)
+     - The order's current signed price and quantity (a pending replace is not applied)
    * - ``handle``, ``generation``
      - The order's handle and generation
    * - ``flags``
@@ -1638,7 +1645,8 @@ in these cases, in which ``tready`` drops:
 
 The latency of 20 cycles holds while the sinks are ready. A stalled ``m_ord``
 or ``m_rsp`` delays only the records of its own session, which then leave in
-order as soon as the sink is ready.
+order as soon as the sink is ready. The ``m_ord`` and ``m_rsp`` of one session
+stall independently.
 
 Initialization
 --------------
@@ -1654,12 +1662,16 @@ Registers
 All registers are 32 bits wide at byte offsets on the AXI4-Lite slave. The
 slave takes the write address and write data together, and the cycle in which
 both are accepted is the write's cycle (Tc for a commit). A read and a write
-accepted in the same cycle see the read return the value from before the
-write. Reads of undefined addresses and the following writes are answered
-SLVERR and change nothing: a write strobe other than all ones, an undefined
-address, a read-only register, a register of an engine that is busy, a command
-value that is not listed, an epoch write after the first record, and a
-``COMMIT`` write while 16 commit records wait.
+accepted in the same cycle see the read return the value from before the write.
+Address bits 1:0 are ignored. Reads of undefined addresses and the following
+writes are answered SLVERR and change nothing: a write strobe other than all
+ones, an undefined address, a read-only register, a register of an engine that
+is busy, a command value that is not listed, an epoch write after the first
+record, and a ``COMMIT`` write while 16 commit records wait. The staging
+engine's registers are ``STAGE_TABLE``, ``STAGE_INDEX``, ``STAGE_DATA`` and
+``STAGE_CMD``, the instrument engine's ``INSTR_ID``, ``INSTR_INDEX`` and
+``INSTR_CMD``, and the readback engine's ``READ_TABLE``, ``READ_INDEX``,
+``READ_KEY`` and ``READ_CMD``.
 
 A C header with these offsets and fields is in ``sw/szp_regs.h``.
 
@@ -1691,7 +1703,7 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``STATUS``
      - RO
      - 0
-     - 0 busy (initialization), 1 a record has been received
+     - 0 busy (initialization), 1 a record has been received, set in the cycle after the first beat with ``tlast`` is accepted on any ``s_ord`` or ``s_exe``, whether its record is malformed or not (reference records do not count)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -1711,7 +1723,7 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``EPOCH_LOW``, ``EPOCH_HIGH``
      - RW
      - 0
-     - Committed epoch (increments in the cycle of the commit write). Writable only until the first record's last beat is accepted after reset, for testing the wrap.
+     - Committed epoch (increments in the cycle of the commit write). Writable, for testing the wrap, until the cycle in which the beat that sets ``STATUS`` bit 1 is accepted.
    * - 0x028
      - ``COMMIT``
      - WO
@@ -1811,7 +1823,7 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``READ_TABLE``
      - RW
      - 0
-     - 0 account ledger, 1 account-instrument ledger, 2 order state, 3 per-account counters
+     - 0 account ledger, 1 account-instrument ledger, 2 order state, 3 per-account counters. A write above 3 is answered SLVERR and changes nothing.
    * - 0x504
      - ``READ_INDEX``
      - RW
@@ -1890,7 +1902,8 @@ returns the row as it stands after every record of earlier slots. Write
 ``READ_TABLE``, ``READ_INDEX`` and, for the account-instrument ledger,
 ``READ_KEY``, then write 1 to ``READ_CMD`` and poll ``READ_STATUS`` until busy
 clears. Hit is 0 when the account of the account ledger is out of range, or
-the pair has no entry.
+the pair has no entry. For the order state, hit is 1 for every handle below
+``NUM_HANDLES`` and 0 for any other index.
 
 .. list-table::
    :header-rows: 1
@@ -1924,7 +1937,7 @@ the pair has no entry.
      - Entry net notional, signed
    * - order state
      - 7:0
-     - Flags: 0 allocated, 1 live, 2 sell, 3 replace pending, 4 cancel pending
+     - Flags: 0 allocated (the handle has held an order since reset), 1 live, 2 sell, 3 replace pending, 4 cancel pending
    * - order state
      - 15:8
      - Generation
@@ -1951,10 +1964,14 @@ the pair has no entry.
      - Cumulative filled quantity
    * - order state
      - 455:360
-     - R (0 when not live)
+     - R
    * - order state
      - 487:456
      - Q
+
+When the order of a handle is not live, its row keeps the order's generation,
+session, account, instrument and COID, and R and Q read 0. The other fields,
+apart from the allocated and live flags, have no defined value.
 
 Per-account counters
 ~~~~~~~~~~~~~~~~~~~~
