@@ -452,9 +452,23 @@ a record that is too long) is accepted.
 The framer holds ``tready`` low on a beat that would complete a record fewer
 than 6 cycles after the stream's previous completion. The last beat of the
 discarded tail of a record that was too long counts as a completion for this
-rule. After a record that ends
-short, it also holds ``tready`` low until 6 cycles have passed since that
-record's first beat. Well-formed back-to-back records never meet either hold.
+rule. After a record that ends short, it also holds ``tready`` low until 6
+cycles have passed since that record's first beat. Well-formed back-to-back
+records never meet either hold.
+
+A readback or an instrument command that waits for the pipeline can also hold
+the order and execution streams, because a client that pauses before the last
+beat of a record would otherwise keep the command waiting. When a readback has
+waited 32 cycles after its ``READ_CMD`` write was accepted without taking its
+slot, or an instrument command has waited 32 cycles after its ``INSTR_CMD``
+write without taking its port to the instrument table, every order and
+execution framer holds ``tready`` low on a beat that would complete a record.
+The command then takes its slot or port within a few cycles, and the hold ends
+as soon as it has. A record that has already completed is never delayed by
+this hold. A beat is held for this reason only while a readback or instrument
+command is in flight whose command write was accepted at least 32 cycles
+earlier, and clients that send their records without a pause before the last
+beat never cause the hold.
 
 Reference records are checked for length, ``tkeep`` and type only, and a
 reference record that completes is subject to the same spacing rule.
@@ -589,7 +603,7 @@ Reason codes
      - New and replace. The instrument needs a reference price and has none
    * - 23
      - ``STALE_REFERENCE``
-     - New and replace. The reference price is older than the maximum age
+     - New and replace. The instrument needs a reference price and its price is older than the maximum age
    * - 24
      - ``PRICE_COLLAR``
      - New and replace. The price is outside the collar around the reference price
@@ -632,14 +646,13 @@ The reserved notional R and reserved quantity Q of a live order are
 * R = max(\|p\| (q - c), \|p'\| max(q' - c, 0)) while a replace is pending, and \|p\| (q - c) otherwise,
 * Q = max(q - c, max(q' - c, 0)) while a replace is pending, and q - c otherwise,
 
-with negative leaves counted as zero. A terminal order has R = Q = 0. The
-gate keeps notional sums in 104 bits and quantity sums in 66 bits, so every
-comparison in this document is exact. Every
+with negative leaves counted as zero. A terminal order has R = Q = 0. Every
 event that changes an order's state changes its account's open notional on the
 order's side by exactly the change in R, and its account-instrument entry's
 open quantity on that side by exactly the change in Q. This single rule covers
 fills during a pending replace, the race between a fill and a replace answer,
-and the release of whatever remains at the terminal transition.
+and the release of whatever remains at the terminal transition. `Range of the
+sums`_ gives the range of these and every other ledger sum.
 
 .. list-table::
    :header-rows: 1
@@ -730,10 +743,11 @@ For every account the gate keeps its open buy notional AB and open sell
 notional AS (the sums of R over its live buy and sell orders), its net notional
 NET (the signed sum of \|x\| *f* over its fills, positive for buys) and its
 gross position G (the sum over its account-instrument entries of the absolute
-value of each entry's net notional). For every account-instrument pair with
-an entry, the gate keeps the position P (signed sum of fill quantities,
-positive for buys), the open buy quantity OB and open sell quantity OS (sums of
-Q) and the entry's net notional.
+value of each entry's net notional, while neither G nor any of these is at an
+end of its range). For every account-instrument pair with an entry, the gate
+keeps the position P (signed sum of fill quantities, positive for buys), the
+open buy quantity OB and open sell quantity OS (sums of Q) and the entry's net
+notional.
 
 An entry is allocated by the first accepted order or the first fill of its
 pair. It is freed when an execution report leaves P, OB and OS all zero. At that moment its net
@@ -747,13 +761,44 @@ accepted while at most ``NUM_HANDLES`` - 65 entries are in use, so the first
 and 8,128 in the small one. The entries are kept in a hash table, so a set of
 pairs chosen against its hash can meet the reject earlier (see `Hash tables`_).
 
+Range of the sums
+~~~~~~~~~~~~~~~~~
+
+The sums that fills feed saturate at the ends of their range instead of
+wrapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Ends
+   * - NET of an account, net notional of an entry
+     - -2^103 and 2^103 - 1
+   * - P of an entry
+     - -2^63 and 2^63 - 1
+   * - G of an account
+     - 2^104 - 1 (G is unsigned)
+
+A change that would carry one of these sums to or past an end leaves it at that
+end. A sum at an end stands for an unknown amount beyond it, so it keeps that
+value whatever later reports and frees bring. NET and G keep it until reset. P
+and the net notional of an entry keep it until the entry is freed and
+allocated again, which restarts both from zero. An entry whose P is at an end
+is never freed, because its P is not zero.
+
+AB and AS stay below 2^104, because every accepted order passes the net limit
+of its side while NET is not at an end and the limits are 96 bits wide. OB and
+OS stay below 2^48, because at most 2^16 orders are live and each holds less
+than 2^32. These sums are therefore exact, and no comparison in this document
+wraps.
+
 Exposure limits
 ~~~~~~~~~~~~~~~
 
 For a new order or a replace, N is the increase of the order's R and D the
 increase of its Q if it is accepted (zero when the replace lowers them). A
 buy is risk-reducing when P + OB + D is at most 0, and a sell when P - OS - D
-is at least 0. Every comparison is exact.
+is at least 0.
 
 .. list-table::
    :header-rows: 1
@@ -792,11 +837,24 @@ is at least 0. Every comparison is exact.
      - Sell and OS + D - P > ``max_short`` of the instrument
      - risk-reducing
 
-A replace with N = 0 and D = 0 and every cancel pass all exposure limits.
-The net limits are never skipped, because an order that reduces one
-instrument's position can still move the account's net further from zero.
-A limit lowered below the current exposure therefore blocks risk-increasing
-orders while cancels and risk-reducing orders keep flowing.
+A sum at an end of its range (see `Range of the sums`_) fails the limits that
+depend on it:
+
+* While NET of the account is at either end, every new order or replace that
+  the net limits check fails, a buy with ``NET_LONG_LIMIT`` and a sell with
+  ``NET_SHORT_LIMIT``.
+* While P of the pair is at either end, no order of the pair is risk-reducing,
+  and every new order or replace that the position limits check fails, a buy
+  with ``POSITION_LONG_LIMIT`` and a sell with ``POSITION_SHORT_LIMIT``.
+* G at its end fails ``GROSS_LIMIT`` wherever that limit is checked, because
+  every limit is below the end.
+
+The lowest failing reason code still decides. A replace with N = 0 and D = 0
+and every cancel pass all exposure limits, also while a sum is at an end. The
+net limits are never skipped, because an order that reduces one instrument's
+position can still move the account's net further from zero. A limit lowered
+below the current exposure therefore blocks risk-increasing orders while
+cancels and risk-reducing orders keep flowing.
 
 Static checks
 ~~~~~~~~~~~~~
@@ -808,13 +866,16 @@ quantity, with the instrument's limits of the record's epoch.
   ``tick_odd`` is not zero, a price passes when the low ``tick_shift`` bits of
   \|price\| are zero and the low 64 bits of (\|price\| >> ``tick_shift``) times
   ``tick_inverse`` do not exceed ``tick_bound``.
-* An instrument whose ``NEEDS_REFERENCE`` flag is set must have a reference
-  price. It is stale when ``ptp_time`` minus the ``ptp_time`` of its last
+* Only an instrument with ``NEEDS_REFERENCE`` is checked for ``NO_REFERENCE``
+  and ``STALE_REFERENCE``. It fails the first when it has no reference price,
+  and the second when ``ptp_time`` minus the ``ptp_time`` of the price's last
   update exceeds the global ``max_reference_age`` (in nanoseconds, 0 never
   stale).
-* With a reference price r and ``collar_bps`` not zero, the price fails the
-  collar when \|price - r\| times 10,000 exceeds ``collar_bps`` times \|r\|.
-  With r = 0 every nonzero price fails.
+* The collar uses any reference price that is present, whether or not the
+  instrument has ``NEEDS_REFERENCE``. With a reference price r and
+  ``collar_bps`` not zero, the price fails ``PRICE_COLLAR`` when
+  \|price - r\| times 10,000 exceeds ``collar_bps`` times \|r\|. With r = 0
+  every nonzero price fails.
 * The order notional \|price\| times quantity is exact in 96 bits.
 
 Rate buckets
@@ -1047,7 +1108,9 @@ Instruments
 Software maps each instrument ID to an index below ``NUM_INSTRUMENTS`` of its
 choice. Write ``INSTR_ID`` and ``INSTR_INDEX`` and then ``INSTR_CMD`` (1 insert,
 2 delete, 3 find). ``INSTR_STATUS`` reads busy until the command ends and then
-its result: success, duplicate (insert of a present ID), full (the table could
+its result. A command ends no later than 128 cycles after its ``INSTR_CMD``
+write is accepted, whatever the clients, the venue and a kill sweep do. The
+results are success, duplicate (insert of a present ID), full (the table could
 not take it), not found, or bad index. An insert whose index is not below
 ``NUM_INSTRUMENTS`` ends with bad index, whether or not the ID is present.
 
@@ -1636,6 +1699,7 @@ in these cases, in which ``tready`` drops:
 
 * during reset and the initialization sweep,
 * on a ``tlast`` beat fewer than 6 cycles after the stream's previous completion, and after a short record (see `Record framing`_),
+* on a beat that would complete a record, while a readback or instrument command has waited 32 cycles for the pipeline (see `Record framing`_),
 * on ``s_ord`` only, when the egress buffer of a stalled ``m_ord`` or ``m_rsp`` of the session already holds 3 or more decisions (each buffer holds 5 decisions, and at most 3 can still be in flight when ``tready`` drops),
 * on ``s_ord`` only, while its session has gate cancels waiting (see `Kill switch and mass cancel`_),
 * on ``s_exe`` only, while its session has 4 or more gate cancels after refused cancels waiting for a slot, each counted from the cycle after its refusing report's L up to and including the cycle in which it takes a slot, as for bit 8+\ *s* of ``KILL_STATUS`` (see `Waiting bits and the hold of s_ord`_),
@@ -1897,13 +1961,14 @@ These accesses are legal, and each has exactly the outcome given here.
 Readback
 ~~~~~~~~
 
-A readback travels through the pipeline in a slot with no order, so it
-returns the row as it stands after every record of earlier slots. Write
-``READ_TABLE``, ``READ_INDEX`` and, for the account-instrument ledger,
-``READ_KEY``, then write 1 to ``READ_CMD`` and poll ``READ_STATUS`` until busy
-clears. Hit is 0 when the account of the account ledger is out of range, or
-the pair has no entry. For the order state, hit is 1 for every handle below
-``NUM_HANDLES`` and 0 for any other index.
+A readback travels through the pipeline in a slot with no order, so it returns
+the row as it stands after every record of earlier slots. Write ``READ_TABLE``,
+``READ_INDEX`` and, for the account-instrument ledger, ``READ_KEY``, then write
+1 to ``READ_CMD`` and poll ``READ_STATUS`` until busy clears. Busy clears no
+later than 128 cycles after the ``READ_CMD`` write is accepted, whatever the
+clients, the venue and a kill sweep do. Hit is 0 when the account of the
+account ledger is out of range, or the pair has no entry. For the order state,
+hit is 1 for every handle below ``NUM_HANDLES`` and 0 for any other index.
 
 .. list-table::
    :header-rows: 1
