@@ -116,7 +116,6 @@ tree) says how each figure was taken and which runs used an earlier tree.
 24. An execution-lane audit record carries the epoch in force at its L, because the slot carries no epoch for reports.
 25. A RAM wrapper's staged write can land once at the first edge of reset, because its enable resets from that edge. Tables are cleared afterwards.
 26. A report whose slot comes before its order's ledger stage matches nothing, because forwarding the new order would double every stage; no venue answers that fast.
-27. A positions readback or instrument find waits while a client holds a record's last beat, because it takes only a slot that the preview shows free.
-28. `config_busy` reaches every framer's `s_tready` through an OR in `u_config`, a path across two units in one cycle, because it was not yet registered.
-29. The two-waiting-updates hold of `s_ref` is tested in the large build only, because one session cannot make two reference updates wait.
-30. The large units' five largest submodules are not reported, because each unit netlist is flattened apart from its RAM register copies.
+27. `config_busy` reaches every framer's `s_tready` through an OR in `u_config`, a path across two units in one cycle, because it was not yet registered.
+28. The two-waiting-updates hold of `s_ref` is tested in the large build only, because one session cannot make two reference updates wait.
+29. The large units' five largest submodules are not reported, because each unit netlist is flattened apart from its RAM register copies.
