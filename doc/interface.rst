@@ -49,14 +49,16 @@ the first rising edge at which ``rst`` is low after having been high. Every
 cycle number in this document counts from there.
 
 While ``rst`` is high, every ``tready`` and the AXI4-Lite ``awready``,
-``wready`` and ``arready`` are low, every ``tvalid``, ``bvalid`` and
-``rvalid`` is low, and ``irq`` is low. A reset discards every record in flight
-without a decision, clears every control register and every register-map field
-to its reset value, sets the epoch to 0, and restarts the session sequence
-numbers and the handle allocator. RAM contents are never assumed. After reset
-the block runs an initialization sweep that writes every valid bit, free list
-and ledger row. The sweep lasts ``INIT_CYCLES`` cycles (see `Initialization`_)
-and while it runs the block accepts no transfer on any port, as in reset.
+``wready`` and ``arready`` are low. Every ``tvalid``, ``bvalid``, ``rvalid``
+and ``irq`` is low from the first rising edge at which ``rst`` is high. These
+outputs are registered, so they can still be high in the cycle before that
+edge. A reset discards every record in flight without a decision, clears every
+control register and every register-map field to its reset value, sets the
+epoch to 0, and restarts the session sequence numbers and the handle allocator.
+RAM contents are never assumed. After reset the block runs an initialization
+sweep that writes every valid bit, free list and ledger row. The sweep lasts
+``INIT_CYCLES`` cycles (see `Initialization`_) and while it runs the block
+accepts no transfer on any port, as in reset.
 The first transfer on any port can be accepted in cycle ``INIT_CYCLES``.
 
 Ports
@@ -235,7 +237,7 @@ Execution report
    * - 0
      - 2
      - ``side``
-     - 0 buy, 1 sell (used for an unattributed fill)
+     - 0 buy, 1 sell. A value other than 1 reads as a buy.
    * - 0
      - 4-7
      - ``seq_num``
@@ -450,9 +452,23 @@ a record that is too long) is accepted.
 The framer holds ``tready`` low on a beat that would complete a record fewer
 than 6 cycles after the stream's previous completion. The last beat of the
 discarded tail of a record that was too long counts as a completion for this
-rule. After a record that ends
-short, it also holds ``tready`` low until 6 cycles have passed since that
-record's first beat. Well-formed back-to-back records never meet either hold.
+rule. After a record that ends short, it also holds ``tready`` low until 6
+cycles have passed since that record's first beat. Well-formed back-to-back
+records never meet either hold.
+
+A readback or an instrument command that waits for the pipeline can also hold
+the order and execution streams, because a client that pauses before the last
+beat of a record would otherwise keep the command waiting. When a readback has
+waited 32 cycles after its ``READ_CMD`` write was accepted without taking its
+slot, or an instrument command has waited 32 cycles after its ``INSTR_CMD``
+write without taking its port to the instrument table, every order and
+execution framer holds ``tready`` low on a beat that would complete a record.
+The command then takes its slot or port within a few cycles, and the hold ends
+as soon as it has. A record that has already completed is never delayed by
+this hold. A beat is held for this reason only while a readback or instrument
+command is in flight whose command write was accepted at least 32 cycles
+earlier, and clients that send their records without a pause before the last
+beat never cause the hold.
 
 Reference records are checked for length, ``tkeep`` and type only, and a
 reference record that completes is subject to the same spacing rule.
@@ -480,8 +496,10 @@ the reject reason:
 
 A record without ``tlast`` by its sixth beat is declared malformed at the sixth
 beat, which is its T, and the framer then accepts and discards beats up to and
-including ``tlast`` without another decision. The missing beats of a short
-record read as zero in its reject.
+including ``tlast`` without another decision. A reference record without
+``tlast`` on its second beat is declared malformed there, and its tail is
+discarded in the same way. The beats of a discarded tail are never held. The
+missing beats of a short record read as zero in its reject.
 
 Each order and execution stream expects sequence number 1 after reset. The
 expected number advances by one only when a record passes the length,
@@ -519,7 +537,8 @@ record with ``handle``, ``generation`` and ``epoch`` filled in and
 ``reason`` and ``flags`` zero. A reject is the input record with ``msg_type``
 set to 0x80 or'ed with the original type (0x80 alone when the type was not
 valid), ``reason`` and ``epoch`` set, and ``handle`` and ``generation`` of the
-matched order for a cancel or replace (zero otherwise).
+matched order for a cancel or replace that passes framing (zero otherwise). The
+matched order is the live order of the session with the record's COID.
 
 Reason codes
 ~~~~~~~~~~~~
@@ -584,7 +603,7 @@ Reason codes
      - New and replace. The instrument needs a reference price and has none
    * - 23
      - ``STALE_REFERENCE``
-     - New and replace. The reference price is older than the maximum age
+     - New and replace. The instrument needs a reference price and its price is older than the maximum age
    * - 24
      - ``PRICE_COLLAR``
      - New and replace. The price is outside the collar around the reference price
@@ -627,14 +646,13 @@ The reserved notional R and reserved quantity Q of a live order are
 * R = max(\|p\| (q - c), \|p'\| max(q' - c, 0)) while a replace is pending, and \|p\| (q - c) otherwise,
 * Q = max(q - c, max(q' - c, 0)) while a replace is pending, and q - c otherwise,
 
-with negative leaves counted as zero. A terminal order has R = Q = 0. The
-gate keeps notional sums in 104 bits and quantity sums in 66 bits, so every
-comparison in this document is exact. Every
+with negative leaves counted as zero. A terminal order has R = Q = 0. Every
 event that changes an order's state changes its account's open notional on the
 order's side by exactly the change in R, and its account-instrument entry's
 open quantity on that side by exactly the change in Q. This single rule covers
 fills during a pending replace, the race between a fill and a replace answer,
-and the release of whatever remains at the terminal transition.
+and the release of whatever remains at the terminal transition. `Range of the
+sums`_ gives the range of these and every other ledger sum.
 
 .. list-table::
    :header-rows: 1
@@ -682,21 +700,22 @@ Execution reports
 ~~~~~~~~~~~~~~~~~
 
 A report matches an order when its ``handle`` names an order whose generation,
-COID, account, instrument and session equal the report's, and whose new order
-reached the ledger stage before the report's slot (the order's L is S-1 of the
-report or earlier). A report whose handle has been given to a new order by the
-time the report reaches the ledger stage matches nothing. A report therefore
-matches nothing when it names a new order whose slot is the report's own or up
-to 10 cycles before it. The gate reads the order in the report's slot, and a
-venue learns the handle only from the forwarded order at T+20, after that
-order's L, so a venue's report always comes late enough.
+COID, account, instrument, session and side equal the report's, and whose new
+order reached the ledger stage before the report's slot (the order's L is S-1
+of the report or earlier). A fill whose side differs from its order's is
+therefore an unattributed fill, and any other report with a differing side is
+unknown. A report whose handle has been given to a new order by the time the
+report reaches the ledger stage matches nothing. A report therefore matches
+nothing when it names a new order whose slot is the report's own or up to 10
+cycles before it. The gate reads the order in the report's slot, and a venue
+learns the handle only from the forwarded order at T+20, after that order's L,
+so a venue's report always comes late enough.
 
 ``EXEC_REPLACED``, ``EXEC_REPLACE_REJECTED`` and ``EXEC_CANCEL_REJECTED`` take
-effect only when the request they answer was decided at least 8 slots before
-the report, and are flagged as unexpected otherwise (a venue cannot answer that
-fast). A report is applied at L whatever
-it says, and the following are flagged as anomalies (counted, and they raise
-the anomaly interrupt):
+effect only when the request they answer took its slot at least 8 cycles before
+the report's slot, and are flagged as unexpected otherwise (a venue cannot
+answer that fast). A report is applied at L whatever it says, and the following
+are flagged as anomalies (counted, and they raise the anomaly interrupt):
 
 .. list-table::
    :header-rows: 1
@@ -709,7 +728,7 @@ the anomaly interrupt):
    * - Late fill (matches a terminal order)
      - The fill reaches the position and net notional. Nothing is released.
    * - Unattributed fill (matches no order)
-     - The fill reaches the position and net notional of the account and instrument named in the report (using its ``side``). No order or reservation changes.
+     - The fill reaches the position and net notional of the account and instrument named in the report (using its ``side``). No order or reservation changes. A fill that names an account at or above ``NUM_ACCOUNTS`` changes only its pair's entry.
    * - Unknown (any other type matching no order)
      - No change
    * - Unexpected (a type the order's state does not expect, for example ``EXEC_REPLACED`` with no replace pending, or any non-fill report for a terminal order)
@@ -724,10 +743,11 @@ For every account the gate keeps its open buy notional AB and open sell
 notional AS (the sums of R over its live buy and sell orders), its net notional
 NET (the signed sum of \|x\| *f* over its fills, positive for buys) and its
 gross position G (the sum over its account-instrument entries of the absolute
-value of each entry's net notional). For every account-instrument pair with
-an entry, the gate keeps the position P (signed sum of fill quantities,
-positive for buys), the open buy quantity OB and open sell quantity OS (sums of
-Q) and the entry's net notional.
+value of each entry's net notional, while neither G nor any of these is at an
+end of its range). For every account-instrument pair with an entry, the gate
+keeps the position P (signed sum of fill quantities, positive for buys), the
+open buy quantity OB and open sell quantity OS (sums of Q) and the entry's net
+notional.
 
 An entry is allocated by the first accepted order or the first fill of its
 pair. It is freed when an execution report leaves P, OB and OS all zero. At that moment its net
@@ -741,13 +761,44 @@ accepted while at most ``NUM_HANDLES`` - 65 entries are in use, so the first
 and 8,128 in the small one. The entries are kept in a hash table, so a set of
 pairs chosen against its hash can meet the reject earlier (see `Hash tables`_).
 
+Range of the sums
+~~~~~~~~~~~~~~~~~
+
+The sums that fills feed saturate at the ends of their range instead of
+wrapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Ends
+   * - NET of an account, net notional of an entry
+     - -2^103 and 2^103 - 1
+   * - P of an entry
+     - -2^63 and 2^63 - 1
+   * - G of an account
+     - 2^104 - 1 (G is unsigned)
+
+A change that would carry one of these sums to or past an end leaves it at that
+end. A sum at an end stands for an unknown amount beyond it, so it keeps that
+value whatever later reports and frees bring. NET and G keep it until reset. P
+and the net notional of an entry keep it until the entry is freed and
+allocated again, which restarts both from zero. An entry whose P is at an end
+is never freed, because its P is not zero.
+
+AB and AS stay below 2^104, because every accepted order passes the net limit
+of its side while NET is not at an end and the limits are 96 bits wide. OB and
+OS stay below 2^48, because at most 2^16 orders are live and each holds less
+than 2^32. These sums are therefore exact, and no comparison in this document
+wraps.
+
 Exposure limits
 ~~~~~~~~~~~~~~~
 
 For a new order or a replace, N is the increase of the order's R and D the
 increase of its Q if it is accepted (zero when the replace lowers them). A
 buy is risk-reducing when P + OB + D is at most 0, and a sell when P - OS - D
-is at least 0. Every comparison is exact.
+is at least 0.
 
 .. list-table::
    :header-rows: 1
@@ -786,11 +837,24 @@ is at least 0. Every comparison is exact.
      - Sell and OS + D - P > ``max_short`` of the instrument
      - risk-reducing
 
-A replace with N = 0 and D = 0 and every cancel pass all exposure limits.
-The net limits are never skipped, because an order that reduces one
-instrument's position can still move the account's net further from zero.
-A limit lowered below the current exposure therefore blocks risk-increasing
-orders while cancels and risk-reducing orders keep flowing.
+A sum at an end of its range (see `Range of the sums`_) fails the limits that
+depend on it:
+
+* While NET of the account is at either end, every new order or replace that
+  the net limits check fails, a buy with ``NET_LONG_LIMIT`` and a sell with
+  ``NET_SHORT_LIMIT``.
+* While P of the pair is at either end, no order of the pair is risk-reducing,
+  and every new order or replace that the position limits check fails, a buy
+  with ``POSITION_LONG_LIMIT`` and a sell with ``POSITION_SHORT_LIMIT``.
+* G at its end fails ``GROSS_LIMIT`` wherever that limit is checked, because
+  every limit is below the end.
+
+The lowest failing reason code still decides. A replace with N = 0 and D = 0
+and every cancel pass all exposure limits, also while a sum is at an end. The
+net limits are never skipped, because an order that reduces one instrument's
+position can still move the account's net further from zero. A limit lowered
+below the current exposure therefore blocks risk-increasing orders while
+cancels and risk-reducing orders keep flowing.
 
 Static checks
 ~~~~~~~~~~~~~
@@ -802,13 +866,16 @@ quantity, with the instrument's limits of the record's epoch.
   ``tick_odd`` is not zero, a price passes when the low ``tick_shift`` bits of
   \|price\| are zero and the low 64 bits of (\|price\| >> ``tick_shift``) times
   ``tick_inverse`` do not exceed ``tick_bound``.
-* An instrument whose ``NEEDS_REFERENCE`` flag is set must have a reference
-  price. It is stale when ``ptp_time`` minus the ``ptp_time`` of its last
+* Only an instrument with ``NEEDS_REFERENCE`` is checked for ``NO_REFERENCE``
+  and ``STALE_REFERENCE``. It fails the first when it has no reference price,
+  and the second when ``ptp_time`` minus the ``ptp_time`` of the price's last
   update exceeds the global ``max_reference_age`` (in nanoseconds, 0 never
   stale).
-* With a reference price r and ``collar_bps`` not zero, the price fails the
-  collar when \|price - r\| times 10,000 exceeds ``collar_bps`` times \|r\|.
-  With r = 0 every nonzero price fails.
+* The collar uses any reference price that is present, whether or not the
+  instrument has ``NEEDS_REFERENCE``. With a reference price r and
+  ``collar_bps`` not zero, the price fails ``PRICE_COLLAR`` when
+  \|price - r\| times 10,000 exceeds ``collar_bps`` times \|r\|. With r = 0
+  every nonzero price fails.
 * The order notional \|price\| times quantity is exact in 96 bits.
 
 Rate buckets
@@ -1041,8 +1108,11 @@ Instruments
 Software maps each instrument ID to an index below ``NUM_INSTRUMENTS`` of its
 choice. Write ``INSTR_ID`` and ``INSTR_INDEX`` and then ``INSTR_CMD`` (1 insert,
 2 delete, 3 find). ``INSTR_STATUS`` reads busy until the command ends and then
-its result: success, duplicate (insert of a present ID), full (the table could
-not take it), not found, or bad index.
+its result. A command ends no later than 128 cycles after its ``INSTR_CMD``
+write is accepted, whatever the clients, the venue and a kill sweep do. The
+results are success, duplicate (insert of a present ID), full (the table could
+not take it), not found, or bad index. An insert whose index is not below
+``NUM_INSTRUMENTS`` ends with bad index, whether or not the ID is present.
 
 An instrument insert or delete meets orders in flight. An order whose slot
 comes before the command takes effect sees the old table, an order whose slot
@@ -1227,8 +1297,10 @@ Cancel on disconnect is a session kill made by the gate. When bit 0 of the
 session's ``SESSION_CONTROL`` is set, the first cycle in which ``link_up[s]``
 is sampled low after having been high is the kill's Tk. Bit *s* of
 ``KILL_SESSION`` reads 1 from Tk+1 and you release the session by clearing it.
-A falling ``link_up`` of a session that is already killed does nothing, and
-rising ``link_up`` releases nothing.
+A falling ``link_up`` of a session whose ``KILL_SESSION`` bit is already set
+does nothing, and rising ``link_up`` releases nothing. A global kill does not
+count here, so under a global kill a falling ``link_up`` still kills its
+session.
 
 Decisions under a kill
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1295,7 +1367,7 @@ state. Every other field is zero.
    * - ``session``, ``side``, ``coid``, ``account``, ``instrument``
      - Those of the order
    * - ``price``, ``quantity``
-     - The order's current terms (a pending replace is not applied)
+     - The order's current signed price and quantity (a pending replace is not applied)
    * - ``handle``, ``generation``
      - The order's handle and generation
    * - ``flags``
@@ -1348,12 +1420,12 @@ takes a slot two or more cycles after the refusing report's L, except where
 eight gate cancels after refused cancels have taken the session's slots in a
 row while a sweep match waited, in which case that match takes the next slot.
 Gate cancels after refused cancels of one session leave in the order of their
-reports. Gate cancels of different sessions are independent. A gate cancel's first beat comes at least
-``SESSION_CANCEL_GAP`` cycles after the first beat of the previous gate cancel
-of its session. It never interrupts another record on ``m_ord``, and it starts
-only when no decision of the session is due within its six beats. A gate cancel
-therefore never delays a decision, and every client record keeps its latency of
-20 cycles. The exact cycle of each gate cancel is otherwise free. With
+reports. Gate cancels of different sessions are independent. A gate cancel's
+first beat comes at least ``SESSION_CANCEL_GAP`` cycles after the first beat of
+the previous gate cancel of its session. It never interrupts another record on
+``m_ord``, and it starts only when no accept of the session is due on ``m_ord``
+within its six beats. A gate cancel therefore never delays a decision, and
+every client record keeps its latency of 20 cycles. The exact cycle of each gate cancel is otherwise free. With
 ``m_ord`` ready, the first beat of the *n*-th gate cancel that a kill sends on a
 session (counting from 1) comes no later than Tk + 320 + (*n* + *r*) times the
 session's ``SESSION_CANCEL_GAP``, as long as no other kill is in progress.
@@ -1608,15 +1680,16 @@ sequence of records and use ``audit_sequence`` to detect a gap.
 The audit FIFO holds 128 records: 112 places for the records of slots and 16
 for commit records. In every cycle that follows a cycle in which it holds 80 or
 more records of slots, counting those whose slot has passed L and that are on
-their way in, ``tready`` of every ``s_ord`` and ``s_exe`` is low and no gate
-cancel starts. Commits are not held. When this hold comes on, the FIFO holds at
-most 79 records of slots. A record whose last beat was accepted before the hold
-has its slot at most four cycles later, so the records of at most 16 more
-slots, at most 32 records, can still arrive. The records of slots therefore
-never take more than 111 of their 112 places, and commit records never more
-than their 16, so the FIFO never overflows however long ``m_aud_tready`` stays
-low. With ``m_aud_tready`` high the FIFO drains two records a cycle, as fast as
-the pipeline can make them, so the hold is reached only while the sink stalls.
+their way in but not those of the beat that ``m_aud`` presents, ``tready`` of
+every ``s_ord`` and ``s_exe`` is low and no gate cancel starts. Commits are not
+held. When this hold comes on, the FIFO holds at most 79 of the records that it
+counts. A record whose last beat was accepted before the hold has its slot at
+most four cycles later, so the records of at most 16 more slots, at most 32
+records, can still arrive. The records of slots therefore never take more than
+111 of their 112 places, and commit records never more than their 16, so the
+FIFO never overflows however long ``m_aud_tready`` stays low. With
+``m_aud_tready`` high the FIFO drains two records a cycle, as fast as the
+pipeline can make them, so the hold is reached only while the sink stalls.
 
 Flow control
 ------------
@@ -1626,6 +1699,7 @@ in these cases, in which ``tready`` drops:
 
 * during reset and the initialization sweep,
 * on a ``tlast`` beat fewer than 6 cycles after the stream's previous completion, and after a short record (see `Record framing`_),
+* on a beat that would complete a record, while a readback or instrument command has waited 32 cycles for the pipeline (see `Record framing`_),
 * on ``s_ord`` only, when the egress buffer of a stalled ``m_ord`` or ``m_rsp`` of the session already holds 3 or more decisions (each buffer holds 5 decisions, and at most 3 can still be in flight when ``tready`` drops),
 * on ``s_ord`` only, while its session has gate cancels waiting (see `Kill switch and mass cancel`_),
 * on ``s_exe`` only, while its session has 4 or more gate cancels after refused cancels waiting for a slot, each counted from the cycle after its refusing report's L up to and including the cycle in which it takes a slot, as for bit 8+\ *s* of ``KILL_STATUS`` (see `Waiting bits and the hold of s_ord`_),
@@ -1635,7 +1709,8 @@ in these cases, in which ``tready`` drops:
 
 The latency of 20 cycles holds while the sinks are ready. A stalled ``m_ord``
 or ``m_rsp`` delays only the records of its own session, which then leave in
-order as soon as the sink is ready.
+order as soon as the sink is ready. The ``m_ord`` and ``m_rsp`` of one session
+stall independently.
 
 Initialization
 --------------
@@ -1651,12 +1726,16 @@ Registers
 All registers are 32 bits wide at byte offsets on the AXI4-Lite slave. The
 slave takes the write address and write data together, and the cycle in which
 both are accepted is the write's cycle (Tc for a commit). A read and a write
-accepted in the same cycle see the read return the value from before the
-write. Reads of undefined addresses and the following writes are answered
-SLVERR and change nothing: a write strobe other than all ones, an undefined
-address, a read-only register, a register of an engine that is busy, a command
-value that is not listed, an epoch write after the first record, and a
-``COMMIT`` write while 16 commit records wait.
+accepted in the same cycle see the read return the value from before the write.
+Address bits 1:0 are ignored. Reads of undefined addresses and the following
+writes are answered SLVERR and change nothing: a write strobe other than all
+ones, an undefined address, a read-only register, a register of an engine that
+is busy, a command value that is not listed, an epoch write after the first
+record, and a ``COMMIT`` write while 16 commit records wait. The staging
+engine's registers are ``STAGE_TABLE``, ``STAGE_INDEX``, ``STAGE_DATA`` and
+``STAGE_CMD``, the instrument engine's ``INSTR_ID``, ``INSTR_INDEX`` and
+``INSTR_CMD``, and the readback engine's ``READ_TABLE``, ``READ_INDEX``,
+``READ_KEY`` and ``READ_CMD``.
 
 A C header with these offsets and fields is in ``sw/szp_regs.h``.
 
@@ -1688,7 +1767,7 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``STATUS``
      - RO
      - 0
-     - 0 busy (initialization), 1 a record has been received
+     - 0 busy (initialization), 1 a record has been received, set in the cycle after the first beat with ``tlast`` is accepted on any ``s_ord`` or ``s_exe``, whether its record is malformed or not (reference records do not count)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -1708,7 +1787,7 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``EPOCH_LOW``, ``EPOCH_HIGH``
      - RW
      - 0
-     - Committed epoch (increments in the cycle of the commit write). Writable only until the first record's last beat is accepted after reset, for testing the wrap.
+     - Committed epoch (increments in the cycle of the commit write). Writable, for testing the wrap, until the cycle in which the beat that sets ``STATUS`` bit 1 is accepted.
    * - 0x028
      - ``COMMIT``
      - WO
@@ -1808,7 +1887,7 @@ A C header with these offsets and fields is in ``sw/szp_regs.h``.
      - ``READ_TABLE``
      - RW
      - 0
-     - 0 account ledger, 1 account-instrument ledger, 2 order state, 3 per-account counters
+     - 0 account ledger, 1 account-instrument ledger, 2 order state, 3 per-account counters. A write above 3 is answered SLVERR and changes nothing.
    * - 0x504
      - ``READ_INDEX``
      - RW
@@ -1882,11 +1961,14 @@ These accesses are legal, and each has exactly the outcome given here.
 Readback
 ~~~~~~~~
 
-A readback travels through the pipeline in a slot with no order, so it
-returns the row as it stands after every record of earlier slots. Write
-``READ_TABLE``, ``READ_INDEX`` and, for the account-instrument ledger,
-``READ_KEY``, then write 1 to ``READ_CMD`` and poll ``READ_STATUS`` until busy
-clears. Hit is 0 when the account is out of range or the pair has no entry.
+A readback travels through the pipeline in a slot with no order, so it returns
+the row as it stands after every record of earlier slots. Write ``READ_TABLE``,
+``READ_INDEX`` and, for the account-instrument ledger, ``READ_KEY``, then write
+1 to ``READ_CMD`` and poll ``READ_STATUS`` until busy clears. Busy clears no
+later than 128 cycles after the ``READ_CMD`` write is accepted, whatever the
+clients, the venue and a kill sweep do. Hit is 0 when the account of the
+account ledger is out of range, or the pair has no entry. For the order state,
+hit is 1 for every handle below ``NUM_HANDLES`` and 0 for any other index.
 
 .. list-table::
    :header-rows: 1
@@ -1920,7 +2002,7 @@ clears. Hit is 0 when the account is out of range or the pair has no entry.
      - Entry net notional, signed
    * - order state
      - 7:0
-     - Flags: 0 allocated, 1 live, 2 sell, 3 replace pending, 4 cancel pending
+     - Flags: 0 allocated (the handle has held an order since reset), 1 live, 2 sell, 3 replace pending, 4 cancel pending
    * - order state
      - 15:8
      - Generation
@@ -1947,10 +2029,14 @@ clears. Hit is 0 when the account is out of range or the pair has no entry.
      - Cumulative filled quantity
    * - order state
      - 455:360
-     - R (0 when not live)
+     - R
    * - order state
      - 487:456
      - Q
+
+When the order of a handle is not live, its row keeps the order's generation,
+session, account, instrument and COID, and R and Q read 0. The other fields,
+apart from the allocated and live flags, have no defined value.
 
 Per-account counters
 ~~~~~~~~~~~~~~~~~~~~
