@@ -89,6 +89,9 @@ module szp_exposure
   logic [NOTIONAL_W-1:0] fill_notional;
   notional_t [1:0] net_before;
   notional_t [1:0] net_after;
+  ends_t [1:0] net_after_ends;
+  ends_t one_net_ends;
+  ends_t ledger_net_ends;
   noperand_t [1:0] exec_net_after;
   noperand_t [1:0] exec_net_before;
   logic [3:0] exec_free;
@@ -390,8 +393,14 @@ module szp_exposure
       .zeroed_three(stage_q[MERGE_STAGE+1].exe_match.exec_pair[3] && ledger_zeroed),
       .zeroed_two(stage_q[DELTA_STAGE].exe_match.exec_pair[2] && ledger_zeroed),
       .zeroed_one(stage_q[DELTA_STAGE].exe_match.exec_pair[1] ? one_zeroed : 2'b00),
+      .one_pair(stage_q[DELTA_STAGE].exe_match.exec_pair[1]),
+      .one_ends(one_net_ends),
+      .two_pair(stage_q[DELTA_STAGE].exe_match.exec_pair[2]),
+      .two_ends(ledger_net_ends),
+      .view_ends(net_ends(view_check[EXEC_LANE].position_exec.net)),
       .net_before(net_before),
-      .net_after(net_after)
+      .net_after(net_after),
+      .after_ends(net_after_ends)
   );
 
   // Deltas of the slot at stage 8
@@ -432,17 +441,20 @@ module szp_exposure
       .own(own_delta),
       .net_before(net_before),
       .net_after(net_after),
+      .net_after_ends(net_after_ends),
       .own_net_after(exec_net_after),
       .own_net_before(exec_net_before),
       .free(exec_free),
       .net_after_operand(exec_net_after_operand),
       .net_before_operand(exec_net_before_operand),
+      .one_net_ends(one_net_ends),
       .select(select),
       .full(ledger_full),
       .touch(exec_touch),
       .free_selected(exec_free_selected),
       .account_exec_new(account_exec_new),
-      .position_exec_new(position_exec_new)
+      .position_exec_new(position_exec_new),
+      .position_net_ends(ledger_net_ends)
   );
 
   szp_exposure_order_math u_order_math (

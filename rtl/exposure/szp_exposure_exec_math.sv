@@ -22,6 +22,7 @@ module szp_exposure_exec_math
     input slot_delta_t own,
     input notional_t [1:0] net_before,
     input notional_t [1:0] net_after,
+    input ends_t [1:0] net_after_ends,
     // verilator lint_on UNUSEDSIGNAL
 
     // Stage 8 operands for the order lane of the same slot
@@ -32,6 +33,7 @@ module szp_exposure_exec_math
     output logic [3:0] free,
     output noperand_t [1:0] net_after_operand,
     output noperand_t [1:0] net_before_operand,
+    output ends_t one_net_ends,
 
     // Ledger stage: combination select and the rows to write
     input logic [1:0] select,
@@ -39,7 +41,8 @@ module szp_exposure_exec_math
     output logic touch,
     output logic free_selected,
     output account_exec_t account_exec_new,
-    output position_exec_t position_exec_new
+    output position_exec_t position_exec_new,
+    output ends_t position_net_ends
 );
   localparam int unsigned COMBOS = 4;
 
@@ -60,6 +63,14 @@ module szp_exposure_exec_math
   qty_t own_buy_q[COMBOS];
   qty_t own_sell_q[COMBOS];
   logic touch_q;
+  ends_t net_after_ends_q[2];
+  logic one_account_q;
+  logic one_pair_q;
+  ends_t base_net_ends_q;
+  logic [1:0] base_net_top_q;
+  logic base_gross_end_q;
+  logic base_gross_top_q;
+  ends_t base_position_ends_q;
 
   // Stage 9 registers
   notional_t released_buy_l[COMBOS];
@@ -76,6 +87,20 @@ module szp_exposure_exec_math
   qty_t own_buy_l[COMBOS];
   qty_t own_sell_l[COMBOS];
   logic touch_l;
+  ends_t net_after_ends_l[2];
+  ends_t prior_net_ends_l;
+  logic [1:0] prior_net_top_l;
+  ends_t net_landed_l;
+  logic prior_gross_end_l;
+  logic prior_gross_top_l;
+  logic gross_landed_l[2];
+  ends_t prior_position_ends_l;
+  ends_t position_landed_l;
+
+  // Ends of the row written at L
+  ends_t net_ends_new;
+  logic gross_end_new;
+  ends_t position_ends_new;
 
   // Base after the slot two ahead; its net notional comes through the candidates
   account_exec_t base_account;
@@ -215,8 +240,18 @@ module szp_exposure_exec_math
       net_before_operand_q[a] <= own_net_before[a];
     end
     for (int a = 0; a < 2; a++) net_after_q[a] <= net_after[a];
+    for (int a = 0; a < 2; a++) net_after_ends_q[a] <= net_after_ends[a];
     one_zeroed_q <= one_pair ? one_zeroed : 2'b00;
     touch_q <= own.exec_on && (own.fill_on || own.release_qty != '0 || own.release_qty_alt != '0);
+
+    // Ends and top bits of the base, for the end tests at L
+    one_account_q <= one_account;
+    one_pair_q <= one_pair;
+    base_net_ends_q <= net_ends(base_account.net);
+    base_net_top_q <= base_account.net[LEDGER_NOTIONAL_W-1-:2];
+    base_gross_end_q <= base_account.gross == GROSS_MAX;
+    base_gross_top_q <= base_account.gross[LEDGER_NOTIONAL_W-1];
+    base_position_ends_q <= position_ends(base_position.position);
   end
 
   // Stage 9: resolve
@@ -237,11 +272,35 @@ module szp_exposure_exec_math
     position_l <= qsum(position_sum_q);
     free_l <= free_q;
     for (int a = 0; a < 2; a++) net_after_l[a] <= net_after_q[a];
+    for (int a = 0; a < 2; a++) net_after_ends_l[a] <= net_after_ends_q[a];
     one_zeroed_l <= one_zeroed_q;
     touch_l <= touch_q;
+
+    // Sums that land exactly on an end, found without the carry chain
+    net_landed_l.high <= nmatch(net_sum_q, NET_MAX);
+    net_landed_l.low <= nmatch(net_sum_q, NET_MIN);
+    for (int a = 0; a < 2; a++) gross_landed_l[a] <= nmatch(gross_keep_sum_q[a], GROSS_MAX);
+    position_landed_l.high <= qmatch(position_sum_q, POSITION_MAX);
+    position_landed_l.low <= qmatch(position_sum_q, POSITION_MIN);
+
+    // The row as the slot one ahead leaves it at L, or the base when it writes no row of ours
+    if (one_account_q && ledger_event.exec_account) begin
+      prior_net_ends_l <= net_ends_new;
+      prior_net_top_l <= ledger_event.account_exec.net[LEDGER_NOTIONAL_W-1-:2];
+      prior_gross_end_l <= gross_end_new;
+      prior_gross_top_l <= ledger_event.account_exec.gross[LEDGER_NOTIONAL_W-1];
+    end else begin
+      prior_net_ends_l <= base_net_ends_q;
+      prior_net_top_l <= base_net_top_q;
+      prior_gross_end_l <= base_gross_end_q;
+      prior_gross_top_l <= base_gross_top_q;
+    end
+    prior_position_ends_l <= (one_pair_q && ledger_event.exec_position) ? position_ends_new
+        : base_position_ends_q;
   end
 
   assign free = free_q;
+  assign one_net_ends = net_after_ends_q[one_accept];
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       net_after_operand[a]  = net_after_operand_q[a];
@@ -254,13 +313,36 @@ module szp_exposure_exec_math
   always_comb begin
     logic after_two;
     logic zeroed;
+    notional_t gross_keep;
     after_two = select[1];
     free_selected = free_l[select];
     zeroed = free_selected || full;
+    gross_keep = gross_keep_l[after_two];
+
+    // Saturate from registered flags. A sum held at an end stays there, and a sum that was
+    // exact before this report can only wrap toward the end its top bits are near.
+    net_ends_new.high = prior_net_ends_l.high
+        || (prior_net_top_l == 2'b01 && (net_l[LEDGER_NOTIONAL_W-1] || net_landed_l.high));
+    net_ends_new.low = prior_net_ends_l.low
+        || (prior_net_top_l == 2'b10 && (!net_l[LEDGER_NOTIONAL_W-1] || net_landed_l.low));
+
+    // Only a kept entry can raise the gross, by less than a quarter of its range
+    gross_end_new = prior_gross_end_l || (!zeroed && prior_gross_top_l
+        && (gross_keep[LEDGER_NOTIONAL_W-1-:2] == 2'b00 || gross_landed_l[after_two]));
+
+    position_ends_new.high = !free_selected && (prior_position_ends_l.high
+        || (!position_l[LEDGER_QTY_W-1]
+            && (position_l[LEDGER_QTY_W-2-:2] != 2'b00 || position_landed_l.high)));
+    position_ends_new.low = !free_selected && (prior_position_ends_l.low
+        || (position_l[LEDGER_QTY_W-1]
+            && (position_l[LEDGER_QTY_W-2-:2] != 2'b11 || position_landed_l.low)));
+    position_net_ends = free_selected ? '0 : net_after_ends_l[after_two];
+
     account_exec_new.released_buy = released_buy_l[select];
     account_exec_new.released_sell = released_sell_l[select];
-    account_exec_new.net = net_l;
-    account_exec_new.gross = zeroed ? gross_zero_l[after_two] : gross_keep_l[after_two];
+    account_exec_new.net = net_ends_new.high ? NET_MAX : (net_ends_new.low ? NET_MIN : net_l);
+    account_exec_new.gross = gross_end_new ? GROSS_MAX
+        : (zeroed ? gross_zero_l[after_two] : gross_keep);
     if (free_selected) begin
       position_exec_new = '0;
     end else begin
@@ -268,7 +350,8 @@ module szp_exposure_exec_math
           one_zeroed_l[after_two] ? own_buy_l[select] : qty_buy_l[select];
       position_exec_new.released_sell =
           one_zeroed_l[after_two] ? own_sell_l[select] : qty_sell_l[select];
-      position_exec_new.position = position_l;
+      position_exec_new.position = position_ends_new.high ? POSITION_MAX
+          : (position_ends_new.low ? POSITION_MIN : position_l);
       position_exec_new.net = net_after_l[after_two];
     end
   end

@@ -50,6 +50,7 @@ module szp_exposure_order_math
 );
   localparam int unsigned COMBOS = 4;
   localparam int unsigned VARIANTS = 2;
+  localparam notional_t GROSS_QUARTER = notional_t'(1) << (LEDGER_NOTIONAL_W - 2);
 
   // Stage 8 registers
   nflags_t open_flags_q[COMBOS];
@@ -67,6 +68,14 @@ module szp_exposure_order_math
   logic sell_q;
   qty_t own_buy_q;
   qty_t own_sell_q;
+  ends_t net_base_ends_q;
+  logic [1:0] net_base_top_q;
+  nflags_t net_cross_flags_q[2];
+  ends_t position_base_ends_q;
+  qflags_t position_cross_flags_q[2];
+  logic gross_base_end_q;
+  logic gross_base_high_q;
+  nflags_t gross_big_flags_q[2][VARIANTS];
 
   // Ledger stage registers
   notional_t buy_l[COMBOS];
@@ -128,6 +137,7 @@ module szp_exposure_order_math
     ncsa_t gross_sum;
     qcsa_t reach;
     qcsa_t reach_filled;
+    logic position_low;
 
     one_account = one_delta.exec_on && one_ahead.exec_account;
     one_pair = one_delta.exec_on && one_ahead.exec_pair;
@@ -157,6 +167,48 @@ module szp_exposure_order_math
     // Gross operands of the report one ahead
     gross[0] = noperand(1'b1, 1'b0, base_account_exec.gross);
     gross[2] = gate_operand(one_account, one_net_before);
+
+    // Net reaching the end that the order's own side does not already fail, after the report
+    // one ahead and after this slot's report
+    net_base_ends_q <= net_ends(base_account_exec.net);
+    net_base_top_q <= base_account_exec.net[LEDGER_NOTIONAL_W-1-:2];
+    terms = '{default: '0};
+    terms[0] = noperand(1'b1, !sell, base_account_exec.net);
+    terms[1] = noperand(one_account && one_delta.fill_on, one_delta.fill_sell ^ !sell, one_delta.fill);
+    terms[2] = noperand(1'b1, 1'b1, sell ? NET_MAX - 1'b1 : NET_MAX);
+    net_cross_flags_q[0] <= nflags(nreduce(terms));
+    terms[3] =
+        noperand(own_account && exec_delta.fill_on, exec_delta.fill_sell ^ !sell, exec_delta.fill);
+    net_cross_flags_q[1] <= nflags(nreduce(terms));
+
+    // Position reaching the end it is nearer to. Quantity sums have room, so no test wraps.
+    position_low = base_position_exec.position[LEDGER_QTY_W-1];
+    position_base_ends_q <= position_ends(base_position_exec.position);
+    qty_terms = '{default: '0};
+    qty_terms[0] = qoperand(1'b1, position_low, base_position_exec.position);
+    qty_terms[1] = qoperand(one_pair && one_delta.fill_on && !one_full,
+                            one_delta.fill_sell ^ position_low, one_delta.fill_qty);
+    qty_terms[2] = qoperand(1'b1, 1'b1, position_low ? POSITION_MAX : POSITION_MAX - 1'b1);
+    position_cross_flags_q[0] <= qflags(qreduce(qty_terms));
+    qty_terms[3] = qoperand(own_pair && exec_delta.fill_on, exec_delta.fill_sell ^ position_low,
+                            exec_delta.fill_qty);
+    position_cross_flags_q[1] <= qflags(qreduce(qty_terms));
+
+    // Gross at or above a quarter of its range, which fails every limit. Without the top
+    // bits all set the gross after both reports is exact, so this test cannot wrap.
+    gross_base_end_q <= base_account_exec.gross == GROSS_MAX;
+    gross_base_high_q <= &base_account_exec.gross[LEDGER_NOTIONAL_W-1:FILL_W+1];
+    for (int a = 0; a < 2; a++) begin
+      terms = '{default: '0};
+      terms[0] = gross[0];
+      terms[1] = gate_operand(one_account && !one_zeroed[a], one_net_after);
+      terms[2] = gross[2];
+      terms[3] = gate_operand(own_account, exec_net_before[a]);
+      terms[4] = noperand(1'b1, 1'b1, GROSS_QUARTER);
+      gross_big_flags_q[a][1] <= nflags(nreduce(terms));
+      terms[5] = gate_operand(own_account, exec_net_after[a]);
+      gross_big_flags_q[a][0] <= nflags(nreduce(terms));
+    end
 
     for (int c = 0; c < COMBOS; c++) begin
       after_one = (c % 2) == 1;
@@ -288,14 +340,36 @@ module szp_exposure_order_math
     logic gross_fail;
     logic position_fail;
     logic variant;
+    logic net_toward;
+    logic net_away;
+    logic net_middle;
+    logic net_end;
+    logic [1:0] position_end;
+    logic gross_big;
+
+    // A net in the top or bottom quarter fails the limit of the side it leans to by itself.
+    // Only the middle half is compared, where the sum cannot wrap.
+    net_toward = net_base_top_q == (sell_q ? 2'b01 : 2'b10);
+    net_away = net_base_top_q == (sell_q ? 2'b10 : 2'b01);
+    net_middle = net_base_top_q[1] == net_base_top_q[0];
+    net_end = net_base_ends_q.high || net_base_ends_q.low
+        || (net_toward && (npositive(net_cross_flags_q[0]) || npositive(net_cross_flags_q[1])));
+
+    // Position at an end, without and with this slot's fill
+    position_end[1] = position_base_ends_q.high || position_base_ends_q.low
+        || qpositive(position_cross_flags_q[0]);
+    position_end[0] = position_end[1] || qpositive(position_cross_flags_q[1]);
+
     for (int c = 0; c < COMBOS; c++) begin
       gross_zeroed = exec_free[c] || exec_full;
       variant = exec_full;
-      reducing = !qpositive(reach_flags_q[c][variant]);
+      reducing = !qpositive(reach_flags_q[c][variant]) && !position_end[variant];
       open_fail = npositive(open_flags_q[c]);
-      net_fail = npositive(net_flags_q[c]);
-      gross_fail = npositive(gross_flags_q[c][gross_zeroed]);
-      position_fail = qpositive(excess_flags_q[c][variant]);
+      net_fail = net_end || net_away || (net_middle && npositive(net_flags_q[c]));
+      gross_big = ntop(gross_big_flags_q[c/2][gross_zeroed]) != 2'b11;
+      gross_fail = gross_base_end_q || gross_base_high_q || gross_big
+          || npositive(gross_flags_q[c][gross_zeroed]);
+      position_fail = qpositive(excess_flags_q[c][variant]) || position_end[variant];
       if (!present_q) begin
         reason[c] = REASON_NONE;
       end else if (unknown_account_q) begin

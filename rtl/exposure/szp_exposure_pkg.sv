@@ -18,6 +18,25 @@ package szp_exposure_pkg;
   typedef logic [LEDGER_NOTIONAL_W-1:0] notional_t;
   typedef logic [LEDGER_QTY_W-1:0] qty_t;
 
+  // Ends of the saturating sums. NET and the entry net notional are signed, G is unsigned, and
+  // P ends where its 64-bit readback field does.
+  localparam notional_t NET_MAX = {1'b0, {(LEDGER_NOTIONAL_W - 1) {1'b1}}};
+  localparam notional_t NET_MIN = ~NET_MAX;
+  localparam notional_t GROSS_MAX = '1;
+  localparam qty_t POSITION_MAX = qty_t'({1'b0, {(POSITION_W - 1) {1'b1}}});
+  localparam qty_t POSITION_MIN = ~POSITION_MAX;
+
+  // Every fill notional is below 2^FILL_W. The narrow proof ledger assumes its fills below
+  // an eighth of its range, which keeps the margins of the end tests.
+  localparam int unsigned FILL_W = (LEDGER_NOTIONAL_W > NOTIONAL_W) ? NOTIONAL_W - 1
+      : LEDGER_NOTIONAL_W - 3;
+
+  // Whether a sum sits at its upper or lower end
+  typedef struct packed {
+    logic high;
+    logic low;
+  } ends_t;
+
   // Account ledger halves
   typedef struct packed {
     notional_t reserved_buy;
@@ -189,6 +208,8 @@ package szp_exposure_pkg;
     logic [NOTIONAL_CHUNKS-1:0] zero;
     logic top;
     logic top_rest_ones;
+    logic second;
+    logic second_rest_ones;
   } nflags_t;
 
   typedef struct packed {
@@ -344,6 +365,34 @@ package szp_exposure_pkg;
     qzero = (toggle == {generate_or, 1'b0});
   endfunction
 
+  function automatic logic nzero(input ncsa_t value);
+    notional_t toggle;
+    logic [LEDGER_NOTIONAL_W-2:0] generate_or;
+    toggle = value.sum ^ value.carry;
+    generate_or = value.sum[LEDGER_NOTIONAL_W-2:0] | value.carry[LEDGER_NOTIONAL_W-2:0];
+    nzero = (toggle == {generate_or, 1'b0});
+  endfunction
+
+  // Equality of a carry-save sum with a constant, also without carry propagation
+  function automatic logic nmatch(input ncsa_t value, input notional_t constant);
+    nmatch = nzero(ncompress(value.sum, value.carry, ~constant, 1'b1));
+  endfunction
+
+  function automatic logic qmatch(input qcsa_t value, input qty_t constant);
+    qmatch = qzero(qcompress(value.sum, value.carry, ~constant, 1'b1));
+  endfunction
+
+  // Ends of a stored sum
+  function automatic ends_t net_ends(input notional_t value);
+    net_ends.high = value == NET_MAX;
+    net_ends.low  = value == NET_MIN;
+  endfunction
+
+  function automatic ends_t position_ends(input qty_t value);
+    position_ends.high = value == POSITION_MAX;
+    position_ends.low  = value == POSITION_MIN;
+  endfunction
+
   // Chunk flags of a carry-save sum, for a sign test in the next stage
   function automatic nflags_t nflags(input ncsa_t value);
     logic [NOTIONAL_CHUNK_W:0] chunk;
@@ -357,6 +406,8 @@ package szp_exposure_pkg;
     end
     nflags.top = chunk[NOTIONAL_CHUNK_W-1];
     nflags.top_rest_ones = &chunk[NOTIONAL_CHUNK_W-2:0];
+    nflags.second = chunk[NOTIONAL_CHUNK_W-2];
+    nflags.second_rest_ones = &chunk[NOTIONAL_CHUNK_W-3:0];
   endfunction
 
   function automatic qflags_t qflags(input qcsa_t value);
@@ -375,6 +426,7 @@ package szp_exposure_pkg;
 
   // Strict positivity from the chunk flags. A chunk that is all ones becomes zero and passes
   // the carry on; the top bit flips when the bits below it are all ones.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic npositive(input nflags_t flags);
     logic [NOTIONAL_CHUNKS:0] carry;
     logic zero;
@@ -388,6 +440,18 @@ package szp_exposure_pkg;
     top = carry[NOTIONAL_CHUNKS-1] ? (flags.top ^ flags.top_rest_ones) : flags.top;
     npositive = !top && !zero;
   endfunction
+
+  // Top two bits of the resolved sum from the chunk flags
+  function automatic logic [1:0] ntop(input nflags_t flags);
+    logic [NOTIONAL_CHUNKS:0] carry;
+    carry[0] = 1'b0;
+    for (int k = 0; k < NOTIONAL_CHUNKS; k++) begin
+      carry[k+1] = flags.carry_out[k] || (flags.ones[k] && carry[k]);
+    end
+    ntop = {flags.top, flags.second}
+        + {1'b0, carry[NOTIONAL_CHUNKS-1] && flags.second_rest_ones};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic qpositive(input qflags_t flags);
     logic [QTY_CHUNKS:0] carry;

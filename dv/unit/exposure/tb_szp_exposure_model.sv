@@ -96,6 +96,27 @@ package tb_szp_exposure_model_pkg;
     return (value < 0) ? -value : value;
   endfunction
 
+  // Ends of the saturating sums
+  localparam wide_t NET_HIGH = (wide_t'(1) <<< 103) - 1;
+  localparam wide_t NET_LOW = -(wide_t'(1) <<< 103);
+  localparam wide_t GROSS_HIGH = (wide_t'(1) <<< 104) - 1;
+  localparam wide_t POSITION_HIGH = (wide_t'(1) <<< 63) - 1;
+  localparam wide_t POSITION_LOW = -(wide_t'(1) <<< 63);
+
+  // One change to a sum that sticks at its ends
+  function automatic wide_t saturate(wide_t value, wide_t change, wide_t low, wide_t high);
+    wide_t result;
+    if (value == low || value == high) return value;
+    result = value + change;
+    if (result >= high) return high;
+    if (result <= low) return low;
+    return result;
+  endfunction
+
+  function automatic bit at_end(wide_t value, wide_t low, wide_t high);
+    return value == low || value == high;
+  endfunction
+
   function automatic wide_t notional_of(logic [PRICE_W-1:0] price, logic [QTY_W-1:0] qty);
     logic [PRICE_W-1:0] magnitude;
     magnitude = price[PRICE_W-1] ? -price : price;
@@ -148,6 +169,7 @@ package tb_szp_exposure_model_pkg;
       wide_t fill;
       wide_t fill_qty;
       wide_t old_net;
+      wide_t gross_change;
       account_t acct;
       pair_t entry;
       bit has_entry;
@@ -173,7 +195,7 @@ package tb_szp_exposure_model_pkg;
           if (slot.exe_sell) acct.open_sell -= wide_t'({64'd0, slot.release_amount});
           else acct.open_buy -= wide_t'({64'd0, slot.release_amount});
         end
-        acct.net += fill;
+        acct.net = saturate(acct.net, fill, NET_LOW, NET_HIGH);
         accounts[slot.exe_account] = acct;
       end
       if (!has_entry && is_fill(slot.exe_type)) begin
@@ -190,18 +212,23 @@ package tb_szp_exposure_model_pkg;
       slot.exe_write_valid = 1;
       slot.exe_write_index = entry.index;
       old_net = entry.net;
-      entry.position += fill_qty;
-      entry.net += fill;
+      entry.position = saturate(entry.position, fill_qty, POSITION_LOW, POSITION_HIGH);
+      entry.net = saturate(entry.net, fill, NET_LOW, NET_HIGH);
       if (slot.apply) begin
         if (slot.exe_sell) entry.open_sell -= wide_t'({96'd0, slot.release_qty});
         else entry.open_buy -= wide_t'({96'd0, slot.release_qty});
       end
+
+      // The report changes the gross once: by the entry's new size, or by its removal
+      gross_change = wabs(entry.net) - wabs(old_net);
+      if (entry.position == 0 && entry.open_buy == 0 && entry.open_sell == 0) begin
+        gross_change = -wabs(old_net);
+      end
       if (slot.exe_account < num_accounts) begin
         acct = account(slot.exe_account);
-        acct.gross += wabs(entry.net) - wabs(old_net);
+        acct.gross = saturate(acct.gross, gross_change, -1, GROSS_HIGH);
       end
       if (entry.position == 0 && entry.open_buy == 0 && entry.open_sell == 0) begin
-        if (slot.exe_account < num_accounts) acct.gross -= wabs(entry.net);
         slot.free_valid = 1;
         slot.free_index = entry.index;
         if (lifo) free_list.push_front(entry.index);
@@ -245,6 +272,8 @@ package tb_szp_exposure_model_pkg;
       wide_t reach;
       wide_t limit_max;
       bit reducing;
+      bit net_end;
+      bit position_end;
       if (!(slot.ord_valid && slot.ord_reason == REASON_NONE)) return REASON_NONE;
       if (slot.ord_account >= num_accounts || !slot.enabled) return REASON_UNKNOWN_ACCOUNT;
       if (!slot.risk_check || (slot.reserve == 0 && slot.reserve_qty == 0)) return REASON_NONE;
@@ -262,21 +291,24 @@ package tb_szp_exposure_model_pkg;
         reach = entry.position + entry.open_buy + d;
         limit_max = wide_t'({96'd0, slot.max_long});
       end
-      reducing = reach <= 0;
+      // A sum at an end stands for an unknown amount beyond it
+      net_end = at_end(acct.net, NET_LOW, NET_HIGH);
+      position_end = at_end(entry.position, POSITION_LOW, POSITION_HIGH);
+      reducing = reach <= 0 && !position_end;
       if (!slot.sell) begin
         if (!reducing && acct.open_buy + n > wide_t'({64'd0, slot.limit_open_buy}))
           return REASON_OPEN_BUY_LIMIT;
-        if (acct.net + acct.open_buy + n > wide_t'({64'd0, slot.limit_net_long}))
+        if (net_end || acct.net + acct.open_buy + n > wide_t'({64'd0, slot.limit_net_long}))
           return REASON_NET_LONG_LIMIT;
       end else begin
         if (!reducing && acct.open_sell + n > wide_t'({64'd0, slot.limit_open_sell}))
           return REASON_OPEN_SELL_LIMIT;
-        if (acct.open_sell + n - acct.net > wide_t'({64'd0, slot.limit_net_short}))
+        if (net_end || acct.open_sell + n - acct.net > wide_t'({64'd0, slot.limit_net_short}))
           return REASON_NET_SHORT_LIMIT;
       end
       if (!reducing && acct.gross + acct.open_buy + acct.open_sell + n > wide_t'({64'd0, slot.limit_gross}))
         return REASON_GROSS_LIMIT;
-      if (!reducing && reach > limit_max)
+      if (!reducing && (position_end || reach > limit_max))
         return slot.sell ? REASON_POSITION_SHORT_LIMIT : REASON_POSITION_LONG_LIMIT;
       return REASON_NONE;
     endfunction
