@@ -70,6 +70,7 @@ module tb_szp_exposure #(
   int variant_chance = 10;
   int malformed_chance = 3;
   bit wide_values = 0;
+  bit top_fills = 0;
   bit stepping = 0;
   bit idle_noise = 0;
   int trace_id = -1;
@@ -198,6 +199,13 @@ module tb_szp_exposure #(
       endcase
       s.fill_qty   = wide_values ? $urandom() : 1 + pick(200);
       s.fill_price = wide_values ? {$urandom(), $urandom()} : 64'(1 + pick(100));
+
+      // Lean each account to one side with the largest fills, so that its sums reach an end
+      if (top_fills) begin
+        s.fill_qty = '1;
+        s.fill_price = chance(80) ? {1'b0, {63{1'b1}}} : 64'(1 + pick(100));
+        s.exe_sell = chance(s.exe_account % 2 == 1 ? 25 : 75);
+      end
       if (chance(20)) s.fill_price = -s.fill_price;
       // Flatten the position now and then
       if (is_fill(s.exe_type) && chance(30) && model.exists(s.exe_account, s.exe_instrument)) begin

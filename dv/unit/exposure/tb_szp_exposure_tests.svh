@@ -346,6 +346,192 @@ task automatic test_idle_fields();
   random_phase(2, 3000);
 endtask
 
+// Largest fill notional: a price of 2^63 - 1 times a quantity of 2^32 - 1, just under 2^95
+function automatic slot_t top_fill(int account, int instrument, bit sell,
+                                   logic [PRICE_W-1:0] price = {1'b0, {63{1'b1}}});
+  slot_t s;
+  s = slots::fill_slot(account, instrument, sell, 1, 1);
+  s.fill_qty = '1;
+  s.fill_price = price;
+  return s;
+endfunction
+
+task automatic add_read(int account, int instrument = -1);
+  slot_t s;
+  s = slots::empty();
+  s.rb_valid = 1;
+  s.rb_table = (instrument < 0) ? READ_ACCOUNT_LEDGER : READ_POSITION_LEDGER;
+  s.rb_index = account;
+  s.rb_key = (instrument < 0) ? 0 : instrument;
+  add(s);
+endtask
+
+task automatic expect_sum(string what, wide_t actual, wide_t expected);
+  if (actual != expected) begin
+    error($sformatf("%s is %0d, expected %0d", what, actual, expected));
+  end else begin
+    $display("%s at %0d as expected", what, expected);
+  end
+endtask
+
+// Set an entry's position in the ledger row and in the model, with no traffic in flight.
+// A position of 2^63 takes 2^31 fills, so the ends of P are reached from a preloaded row.
+task automatic preload_position(int account, int instrument, wide_t position);
+  szp_exposure_pkg::position_exec_row_t row;
+  pair_t entry;
+  longint key;
+  key = pair_key(account, instrument);
+  entry = model.pairs[key];
+  row = dut.u_ledger.u_position_exec.g_array.mem[entry.index];
+  row.value.position = szp_exposure_pkg::qty_t'(position);
+  dut.u_ledger.u_position_exec.g_array.mem[entry.index] = row;
+  entry.position = position;
+  model.pairs[key] = entry;
+  $display("entry of account %0d instrument %0d preloaded with P %0d", account, instrument,
+           position);
+endtask
+
+// Sums driven to their ends by the largest fills, and the checks against them
+task automatic test_saturate();
+  localparam int I = INSTRUMENT_BASE;
+  // 257 of the largest fills pass 2^103
+  localparam int FILLS = 258;
+  slot_t s;
+  for (int a = 1; a <= 8; a++) limits_table[a] = open_limits();
+  for (int i = 0; i < 4; i++) begin
+    max_long_table[I+i]  = '1;
+    max_short_table[I+i] = '1;
+  end
+
+  // Drive NET to each end over four entries, then move it back against the end
+  for (int k = 0; k < FILLS; k++) add(top_fill(1, I + k % 4, 0));
+  add_read(1);
+  for (int k = 0; k < 3; k++) add(top_fill(1, I + k, 1));
+  add(slots::order_slot("net_high_sell", 1, I, 1, 1, 1), 12);
+  add(slots::order_slot("net_high_buy", 1, I, 0, 1, 1));
+  for (int k = 0; k < FILLS; k++) add(top_fill(2, I + k % 4, 1));
+  add_read(2);
+  for (int k = 0; k < 3; k++) add(top_fill(2, I + k, 0));
+  add(slots::order_slot("net_low_buy", 2, I, 0, 1, 1), 12);
+  add(slots::order_slot("net_low_sell", 2, I, 1, 1, 1));
+  play();
+  expect_sum("NET of account 1", model.account(1).net, NET_HIGH);
+  expect_sum("NET of account 2", model.account(2).net, NET_LOW);
+  expect_outcome("net_high_sell", 0, REASON_NET_SHORT_LIMIT);
+  expect_outcome("net_high_buy", 0, REASON_NET_LONG_LIMIT);
+  expect_outcome("net_low_buy", 0, REASON_NET_LONG_LIMIT);
+  expect_outcome("net_low_sell", 0, REASON_NET_SHORT_LIMIT);
+
+  // Cross the ends of NET beside and just ahead of an order
+  for (int k = 0; k < FILLS - 2; k++) add(top_fill(7, I + k % 4, 0));
+  add(slots::order_slot("net_near_high_sell", 7, I, 1, 1, 1), 12);
+  add(slots::order_slot("net_near_high_buy", 7, I, 0, 1, 1));
+  s = slots::order_slot("net_cross_high_same_slot", 7, I, 1, 1, 1);
+  s.exe_valid = 1;
+  s.exe_type = EXEC_FILL;
+  s.exe_account = 7;
+  s.exe_instrument = I + 1;
+  s.exe_sell = 0;
+  s.fill_qty = '1;
+  s.fill_price = {1'b0, {63{1'b1}}};
+  s.fixed_release = 1;
+  add(s, 12);
+  add(slots::order_slot("net_cross_high_behind", 7, I, 1, 1, 1));
+  add(slots::order_slot("net_cross_high_two_behind", 7, I, 1, 1, 1));
+  for (int k = 0; k < FILLS - 2; k++) add(top_fill(8, I + k % 4, 1));
+  add(slots::order_slot("net_near_low_buy", 8, I, 0, 1, 1), 12);
+  add(top_fill(8, I + 1, 1), 12);
+  add(slots::order_slot("net_cross_low_behind", 8, I, 0, 1, 1));
+  play();
+  expect_sum("NET of account 7", model.account(7).net, NET_HIGH);
+  expect_sum("NET of account 8", model.account(8).net, NET_LOW);
+  expect_outcome("net_near_high_sell", 1, REASON_NONE);
+  expect_outcome("net_near_high_buy", 0, REASON_NET_LONG_LIMIT);
+  expect_outcome("net_cross_high_same_slot", 0, REASON_NET_SHORT_LIMIT);
+  expect_outcome("net_cross_high_behind", 0, REASON_NET_SHORT_LIMIT);
+  expect_outcome("net_cross_high_two_behind", 0, REASON_NET_SHORT_LIMIT);
+  expect_outcome("net_near_low_buy", 1, REASON_NONE);
+  expect_outcome("net_cross_low_behind", 0, REASON_NET_LONG_LIMIT);
+
+  // Drive one entry's net notional to its upper end, then free the entry flat
+  for (int k = 0; k < FILLS; k++) add(top_fill(3, I, 0));
+  add_read(3, I);
+  add_read(3);
+  play();
+  expect_sum("net notional of account 3 instrument 0", model.pairs[pair_key(3, I)].net, NET_HIGH);
+  expect_sum("G of account 3", model.account(3).gross, NET_HIGH);
+  for (int k = 0; k < FILLS; k++) add(top_fill(3, I, 1, 64'd1));
+  add_read(3, I);
+  add_read(3);
+  add(slots::fill_slot(3, I, 0, 2, 5), 12);
+  play();
+  if (model.exists(3, I) && model.pairs[pair_key(3, I)].net != 10) begin
+    error("entry of account 3 instrument 0 did not restart from zero");
+  end
+  expect_sum("G of account 3 after the free", model.account(3).gross, 10);
+
+  // Take two entries of one account to opposite ends, so that G sits at its end while NET
+  // stays near zero, then free the short entry
+  for (int k = 0; k < FILLS; k++) begin
+    add(top_fill(4, I + 1, 0));
+    add(top_fill(4, I, 1));
+  end
+  add_read(4);
+  add(slots::order_slot("gross_end_buy", 4, I + 2, 0, 1, 1), 12);
+  add(slots::order_slot("gross_end_reducing", 4, I + 1, 1, 1, 1));
+  play();
+  expect_sum("net notional of account 4 instrument 0", model.pairs[pair_key(4, I)].net, NET_LOW);
+  expect_sum("net notional of account 4 instrument 1", model.pairs[pair_key(4, I + 1)].net,
+             NET_HIGH);
+  expect_sum("G of account 4", model.account(4).gross, GROSS_HIGH);
+  expect_sum("NET of account 4", model.account(4).net, 0);
+  expect_outcome("gross_end_buy", 0, REASON_GROSS_LIMIT);
+  expect_outcome("gross_end_reducing", 1, REASON_NONE);
+  for (int k = 0; k < FILLS; k++) add(top_fill(4, I, 0, 64'd1));
+  add_read(4);
+  play();
+  if (model.exists(4, I)) error("entry of account 4 instrument 0 was not freed");
+  expect_sum("G of account 4 after the free", model.account(4).gross, GROSS_HIGH);
+
+  // P at each end, reached beside and just ahead of an order from preloaded rows
+  add(slots::fill_slot(5, I, 0, 10, 1));
+  add(slots::fill_slot(6, I, 1, 10, 1));
+  play();
+  preload_position(5, I, POSITION_HIGH - 5);
+  preload_position(6, I, POSITION_LOW + 5);
+  s = slots::order_slot("position_high_same_slot", 5, I, 1, 1, 1);
+  slots::add_fill(s, 5, I, 0, 10, 1);
+  add(s, 12);
+  add(slots::order_slot("position_high_behind", 5, I, 1, 1, 1));
+  add(slots::fill_slot(5, I, 1, 3, 1), 12);
+  add_read(5, I);
+  add(slots::order_slot("position_high_buy", 5, I, 0, 1, 1), 12);
+  add(slots::order_slot("position_high_sell", 5, I, 1, 1, 1));
+  s = slots::order_slot("position_low_same_slot", 6, I, 0, 1, 1);
+  slots::add_fill(s, 6, I, 1, 10, 1);
+  add(s, 12);
+  add(slots::order_slot("position_low_behind", 6, I, 0, 1, 1));
+  add(slots::fill_slot(6, I, 0, 3, 1), 12);
+  add_read(6, I);
+  add(slots::order_slot("position_low_buy", 6, I, 0, 1, 1), 12);
+  add(slots::order_slot("position_low_sell", 6, I, 1, 1, 1));
+  play();
+  expect_sum("P of account 5", model.pairs[pair_key(5, I)].position, POSITION_HIGH);
+  expect_sum("P of account 6", model.pairs[pair_key(6, I)].position, POSITION_LOW);
+  expect_outcome("position_high_same_slot", 0, REASON_POSITION_SHORT_LIMIT);
+  expect_outcome("position_high_behind", 0, REASON_POSITION_SHORT_LIMIT);
+  expect_outcome("position_high_buy", 0, REASON_POSITION_LONG_LIMIT);
+  expect_outcome("position_high_sell", 0, REASON_POSITION_SHORT_LIMIT);
+  expect_outcome("position_low_same_slot", 0, REASON_POSITION_LONG_LIMIT);
+  expect_outcome("position_low_behind", 0, REASON_POSITION_LONG_LIMIT);
+  expect_outcome("position_low_buy", 0, REASON_POSITION_LONG_LIMIT);
+  expect_outcome("position_low_sell", 0, REASON_POSITION_SHORT_LIMIT);
+
+  account_space = 9;
+  pair_space = 4;
+  read_all();
+endtask
+
 // Random traffic with quiet spells for readback
 task automatic random_phase(int rounds, int length);
   for (int round = 0; round < rounds; round++) begin
@@ -409,6 +595,21 @@ task automatic run_test();
     "exposure_realloc": test_realloc();
     "exposure_full": test_full();
     "exposure_idle_fields": test_idle_fields();
+    "exposure_saturate": test_saturate();
+    "exposure_saturate_random": begin
+      top_fills = 1;
+      account_space = 2;
+      pair_space = 3;
+      random_limits({2'b0, {94{1'b1}}});
+      random_phase(4, 3000);
+      for (int a = 0; a < 2; a++) begin
+        if (!at_end(model.account(a).net, NET_LOW, NET_HIGH)) begin
+          error($sformatf("NET of account %0d never reached an end", a));
+        end
+      end
+      if (frees == 0) error("no entry was freed");
+      $display("coverage: %0d accepted, %0d rejected, %0d frees", accepted, rejected, frees);
+    end
     "exposure_reset": begin
       slot_t s;
       account_space = 3;
