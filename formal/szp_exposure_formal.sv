@@ -170,6 +170,11 @@ module szp_exposure_formal
     assume (rst == !started);
   end
 
+  // Keep fills below 2^FILL_W, as the multiplier's products are
+  always_comb begin
+    assume ((nwiden({exe.last_price, exe.last_qty}) >> FILL_W) == '0);
+  end
+
   // Each record as the harness follows it
   typedef struct packed {
     logic ord_active;
@@ -190,6 +195,18 @@ module szp_exposure_formal
 
   record_t entering;
   record_t record_q[1:DEPTH];
+
+  // One fill applied to a net that sticks at its ends
+  function automatic notional_t net_step(input notional_t value, input logic sell,
+                                         input notional_t fill);
+    logic signed [LEDGER_NOTIONAL_W:0] result;
+    if (value == NET_MAX || value == NET_MIN) return value;
+    result = $signed({value[LEDGER_NOTIONAL_W-1], value});
+    result = sell ? result - $signed({1'b0, fill}) : result + $signed({1'b0, fill});
+    if (result >= $signed({1'b0, NET_MAX})) return NET_MAX;
+    if (result <= $signed({1'b1, NET_MIN})) return NET_MIN;
+    return result[LEDGER_NOTIONAL_W-1:0];
+  endfunction
 
   always_comb begin
     entering = '0;
@@ -265,8 +282,7 @@ module szp_exposure_formal
         + (at_ledger.exec_sell ? release_amount : '0);
     exec_expected.net = net[exec_account];
     if (at_ledger.fill_on) begin
-      exec_expected.net = at_ledger.fill_sell ? net[exec_account] - nwiden(at_ledger.fill)
-          : net[exec_account] + nwiden(at_ledger.fill);
+      exec_expected.net = net_step(net[exec_account], at_ledger.fill_sell, nwiden(at_ledger.fill));
     end
     exec_expected.gross = '0;
 

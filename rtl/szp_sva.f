@@ -12,6 +12,7 @@ rtl/sva/szp_egress_chk.sv
 rtl/sva/szp_egress_queue_chk.sv
 rtl/sva/szp_exposure_chk.sv
 rtl/sva/szp_exposure_proof_chk.sv
+rtl/sva/szp_exposure_ends_chk.sv
 rtl/sva/szp_static_chk.sv
 rtl/sva/szp_rate_chk.sv
 rtl/sva/szp_config_chk.sv

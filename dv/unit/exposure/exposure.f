@@ -28,6 +28,7 @@ rtl/sva/szp_ram_2r1w_checker.sv
 rtl/sva/szp_fifo_checker.sv
 rtl/sva/szp_common_bind.sv
 rtl/sva/szp_exposure_chk.sv
+rtl/sva/szp_exposure_ends_chk.sv
 dv/unit/exposure/tb_szp_exposure_model.sv
 dv/unit/exposure/tb_szp_exposure.sv
 dv/unit/exposure/tb_szp_exposure_large.sv
