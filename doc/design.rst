@@ -489,7 +489,7 @@ selected at S+8.
    * - S+9
      - Chunk carries, sign and zero test, reason ranking, or one 104-bit add
    * - L
-     - 4-to-1 multiplexer
+     - 4-to-1 multiplexer, then the end select from registered flags
 
 The unit has been timed on its own with the small build's parameters
 (``make synth-unit-small UNIT=szp_exposure``, slow corner, before placement,
@@ -504,6 +504,130 @@ after buffering and no failing endpoint, and its worst paths run from
 S+8. With the ledger reads presented at S+3 the unit has +114.5 ps after
 buffering, again with no failing endpoint and the same worst paths. No
 placement has been run.
+
+The ends of the saturating sums (see Sums at their ends) were timed in the
+same way against the tree just before them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth-unit-small UNIT=szp_exposure``, after buffering
+     - Before the ends
+     - With the ends
+   * - Cells
+     - 302,966 and 1,188 macros
+     - 322,552 and 1,188 macros
+   * - Worst slack and failing endpoints
+     - +110.8, none
+     - +107.6, none
+   * - Worst path
+     - ``exe_ai_write_valid`` into the order lane's position check at S+8
+     - ``order_ctx.sell`` into the order lane's reservation sums at S+8
+   * - Worst input to output
+     - +341.5, ``exe_position_full`` to the verdict
+     - +321.4, the same
+
+The worst new endpoints are the order lane's position end tests at S+8, with
++126.4 ps from ``exe_ai_write_valid``. The 400 worst endpoints of the run,
+down to +192.6 ps, are all in the order lane. The large build's unit has not
+been timed with the ends.
+
+Sums at their ends
+~~~~~~~~~~~~~~~~~~
+
+The sums that fills feed saturate instead of wrapping. A change that would
+carry one of them to or past an end leaves it exactly at that end, and a sum
+at an end keeps its value until reset. An entry's P and net notional restart
+from zero when the entry is freed and allocated again. An entry whose P is at
+an end is never freed, because its P is not zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Kept as
+     - Ends
+   * - NET of an account
+     - 104-bit signed
+     - -2^103 and 2^103 - 1
+   * - Net notional of an entry
+     - 104-bit signed
+     - -2^103 and 2^103 - 1
+   * - P of an entry
+     - 66-bit signed
+     - -2^63 and 2^63 - 1
+   * - G of an account
+     - 104-bit unsigned
+     - 2^104 - 1
+
+The carry-save sums are unchanged and still wrap modulo the ledger width. The
+ends are applied afterwards from registered values, so that no end select
+follows a long add. Every fill notional is below 2^95, so a sum that is not at
+an end can pass an end only when its top two bits show it within a quarter of
+the range of that end, and then the wrap flips its top bit.
+
+For a row of the execution lane the unit takes the following steps:
+
+1. At S+8 it registers whether the base row (after the slot two ahead) is at
+   an end, with its top bits.
+2. At S+9 it replaces them with those of the row that the slot one ahead
+   writes at L, when that slot writes a row of the same account or pair. It
+   also registers whether the carry-save sum equals an end exactly, by a zero
+   test without carry propagation.
+3. At L the row is written at an end when the row before it was at that end,
+   or when that row was within a quarter of the end and the new sum either
+   wrapped or landed on the end.
+
+G can only rise through a kept entry, by less than 2^95, so a freed entry
+never carries G to its end. P is kept in 66 bits, so its sum never wraps and
+its end tests read the sum directly.
+
+The net notional of an entry is selected at S+8 in ``szp_exposure_net``. An end
+reached by a record ahead holds for the record behind it. The unit takes it
+from the nearest report of the pair ahead: the slot one ahead (its registered
+flags for the accept of its own slot two ahead), the slot at L, or else the
+view at S+8, which holds every write up to the slot three ahead. Otherwise the
+value before the report's own fill is exact, and the crossing of the own fill
+is found from its top bits and from equality flags registered at S+7.
+
+Checks against the ends
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A sum at an end stands for an unknown amount beyond it, so the order checks
+treat it as failing. The order lane forms these tests at S+8 beside its other
+sums and ranks them at S+9 with the usual rule, lowest reason code first. A
+replace with N = 0 and D = 0 and every cancel still pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition after the reports ahead and in the slot
+     - Effect on the order
+   * - NET at either end
+     - A buy fails ``NET_LONG_LIMIT`` and a sell ``NET_SHORT_LIMIT``
+   * - NET at or above 2^102 for a buy, below -2^102 for a sell
+     - Fails the net limit of its side without the compare
+   * - P at either end
+     - Not risk-reducing, and fails ``POSITION_LONG_LIMIT`` (buy) or
+       ``POSITION_SHORT_LIMIT`` (sell)
+   * - G at its end, or at or above 2^102
+     - Fails ``GROSS_LIMIT`` without the compare
+
+Every limit is below 2^96, so the rows that fail without the compare fail
+exactly where the compare would, and the 104-bit compare is used only where
+its sum cannot wrap. Whether NET reaches the end away from the order's own
+side is found by two sign tests toward that end, one after the report one
+ahead and one after the report in the slot. Two such tests on the 66-bit
+position find P at the end it is nearer to.
+
+Two cases are not decided exactly:
+
+* An open notional AB or AS of 2^102 or more can still wrap the net and gross
+  compares. Only risk-reducing orders placed while NET is far from zero can
+  build it.
+* A gross within 2^96 of its end before the two reports fails
+  ``GROSS_LIMIT`` even when those reports free entries that bring it below
+  the limit. The unit cannot tell that case from a gross that reaches its end.
 
 Lookup tables
 -------------

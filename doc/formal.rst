@@ -123,7 +123,10 @@ proofs in 1881 s, of which the released notional took 1616 s of its 1800 s
 limit. The target has not been timed on an idle two-core machine.
 The times of the narrow exposure proofs and of the epoch reads with the free
 staging hold are from single runs with ``sby``, three side by side at a load
-average of about 30.
+average of about 30. After the ends of NET were added, single runs of
+``exposure_order``, ``exposure_release_15``, ``exposure_net_15`` and
+``exposure_net_narrow`` passed in 103 s, 40 s, 43 s and 433 s at a load
+average of about 14. The other exposure tasks have not been run since.
 
 FIFO
 ~~~~
@@ -178,8 +181,9 @@ sessions), the lookup results, the limits, the order table's reservation
 change and the execution lane's release at stage 8, and the accept at L. The
 fill multiplier is replaced by ``formal/szp_exposure_fill_free.sv``, which
 places price and quantity side by side with the multiplier's latency, so that
-any 96-bit fill notional can reach the ledger without a product in the
-solver. These tasks keep the ledger widths of ``szp_exposure_pkg``.
+any fill notional can reach the ledger without a product in the solver. The
+harness assumes the fill notional below 2^95, as every product of a price and
+a quantity is. These tasks keep the ledger widths of ``szp_exposure_pkg``.
 
 The harness keeps its own copy of each account's ledger, changed one record at
 a time in slot order, the execution report before the order of its slot. At L
@@ -192,7 +196,8 @@ variant chosen by the accepts of the one or two slots ahead, and states that:
 * the written reserved buy and sell notional equal the serial ledger plus this
   order's reservation,
 * the written released buy and sell notional and the net notional equal the
-  serial ledger plus this report's release and fill.
+  serial ledger plus this report's release and fill, where the serial net
+  stops at -2^103 or 2^103 - 1 and stays there once it has reached either.
 
 Because the serial ledger applies each accepted delta once, a forwarding path
 that loses, repeats or misplaces a delta of a record ahead gives a different
@@ -273,24 +278,28 @@ The tasks ``order_16``, ``release_16`` and ``net_16`` of
 ``szp_exposure_pkg`` and with it every notional field of the rows, views, sums
 and the harness ledger, while every other width stays the package's. The
 deltas and the fill notional still arrive with 96 bits, and ``nwiden`` keeps
-their low 16 bits. The properties are those of the full-width tasks, bounded
+their low 16 bits. The harness keeps the fill notional below 2^13, an eighth
+of the range, so a few fills take NET to
+either end (-2^15 and 2^15 - 1) and the net task covers the ends and their
+stickiness. The properties are those of the full-width tasks, bounded
 to 22 cycles, so the record at L in cycle 21 has an active slot at every
 distance from one to seven ahead, in every accept combination, and a write
 through the write-back register and the RAM before its read. All three pass
 (see the table above).
 
-The result carries over to the 104-bit ledger because the proven fields are
-linear in the deltas, with coefficients that do not depend on the width:
+The result for the reserved and released notional carries over to the
+104-bit ledger because these fields are linear in the deltas, with
+coefficients that do not depend on the width:
 
-* Each proven field (reserved buy and sell, released buy and sell, net) is
+* Each of these fields (reserved buy and sell, released buy and sell) is
   written as one earlier value plus at most two deltas. The earlier value is a
   RAM row, the write-back register or a forwarded write, picked by match,
   active and accept bits. The deltas of the slot one ahead and of the record
   itself are added, or subtracted as inverted bits with a carry-in, in a
   carry-save sum and one final add, all exact modulo 2^W at any width W.
 * No select on that path depends on a notional value. The limit checks, flat
-  tests and verdicts feed only the gross, the positions ledger and the
-  verdicts, and the accept, the lanes' deltas and the release variants are
+  tests, end tests and verdicts feed only the net, the gross, the positions
+  ledger and the verdicts, and the accept, the lanes' deltas and the release variants are
   free in the harness. The width changes only the number of bit columns, the
   chunks of the sign tests and the readback split, and these feed no proven
   field.
@@ -308,6 +317,13 @@ linear in the deltas, with coefficients that do not depend on the width:
 This argument is read from the RTL and is not proven. A change that lets a
 notional value steer a select of these fields, or that adds a term other than
 a stored value or a delta, needs it checked again.
+
+The net notional is not linear, because its end select depends on its value.
+Its end tests read the top two bits of the sum and flags of exact equality
+with an end, and they are correct whenever two fills together stay below a
+quarter of the range, which holds at both widths. The full-width net task
+never reaches an end, which takes 257 of the largest fills, so the ends at
+104 bits rest on this argument and on the exposure unit tests.
 
 The narrow proof was shown to fail on a copy of the tree in which the order
 lane's view drops the write made at L while the record is at stage 3, seven
@@ -555,7 +571,14 @@ Checkers in simulation
 
 ``szp_exposure_proof_chk`` is bound into ``szp_exposure`` and keeps the same
 serial account ledger at the build's size, taking the fill notional at stage 4
-from the multiplier. ``szp_epoch_proof_chk`` is bound into ``szp_gate``,
+from the multiplier. ``szp_exposure_ends_chk`` is bound beside it and covers
+the sums that the proof leaves out. Every NET, G, P and entry net notional
+written at L must equal the row before it (the lane's view at L) changed once
+by the report, stopping at its ends and staying there. An order checked
+against a NET or P at an end must fail an exposure limit, for NET one no
+higher than the net limit of its side. The exposure unit tests compile it as
+well, and ``exposure_saturate`` fails on its NET assertion when it is run on
+the tree before the ends were added. ``szp_epoch_proof_chk`` is bound into ``szp_gate``,
 counts the epoch in force from ``COMMIT`` and the epoch registers, checks the
 stamp of every client order at its slot against its completion on ``s_ord``,
 follows both versions of every entry of the four limit tables and checks
@@ -638,7 +661,8 @@ is not covered, and the inductions of the reservations (``order_half``) and
 of the released and net notional do not finish. ``szp_exposure_proof_chk``
 checks every distance in simulation. At full width no reserved or released
 notional in the proof grows past the sum of a few 96-bit deltas, so the wrap
-of the 104-bit ledger is not reached, while the 16-bit proof does wrap. The
+of the 104-bit ledger is not reached, while the 16-bit proof does wrap. For
+the same reason NET reaches its ends only in the 16-bit proof. The
 gross, the positions ledger (the account and instrument pairs) and the
 verdicts are not proven, and the fill multiplier is replaced in the proof.
 
