@@ -281,7 +281,8 @@ deltas and the fill notional still arrive with 96 bits, and ``nwiden`` keeps
 their low 16 bits. The harness keeps the fill notional below 2^13, an eighth
 of the range, so a few fills take NET to
 either end (-2^15 and 2^15 - 1) and the net task covers the ends and their
-stickiness. The properties are those of the full-width tasks, bounded
+stickiness. On a copy whose serial net wraps instead, ``net_16`` fails in
+step 17 on the written net notional. The properties are those of the full-width tasks, bounded
 to 22 cycles, so the record at L in cycle 21 has an active slot at every
 distance from one to seven ahead, in every accept combination, and a write
 through the write-back register and the RAM before its read. All three pass
