@@ -174,7 +174,8 @@ module szp_exposure_order_math
     net_base_top_q <= base_account_exec.net[LEDGER_NOTIONAL_W-1-:2];
     terms = '{default: '0};
     terms[0] = noperand(1'b1, !sell, base_account_exec.net);
-    terms[1] = noperand(one_account && one_delta.fill_on, one_delta.fill_sell ^ !sell, one_delta.fill);
+    terms[1] =
+        noperand(one_account && one_delta.fill_on, one_delta.fill_sell ^ !sell, one_delta.fill);
     terms[2] = noperand(1'b1, 1'b1, sell ? NET_MAX - 1'b1 : NET_MAX);
     net_cross_flags_q[0] <= nflags(nreduce(terms));
     terms[3] =
