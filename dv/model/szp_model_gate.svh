@@ -375,10 +375,6 @@ class szp_gate_model;
       end
     end
 
-    if (!limits.needs_reference) begin
-      reasons.push_back(notional_reason(rec, limits));
-      return;
-    end
     references.candidates(index, order_done, options);
     foreach (options[k]) begin
       int verdicts[$];
@@ -400,18 +396,22 @@ class szp_gate_model;
     wide_t distance;
     u64_t  age;
     reasons.delete();
-    if (!state.valid) begin
+
+    // Presence and age matter only with NEEDS_REFERENCE
+    if (limits.needs_reference && !state.valid) begin
       reasons.push_back(REASON_NO_REFERENCE);
       return;
     end
-    if (max_age != 0) begin
+    if (limits.needs_reference && max_age != 0) begin
       age = ptp_at(slot + 4) - ptp_at(state.done_cycle + 1);
       if (age > u64_t'(max_age)) begin
         reasons.push_back(REASON_STALE_REFERENCE);
         return;
       end
     end
-    if (limits.collar_bps != 0) begin
+
+    // Collar around any reference price present
+    if (state.valid && limits.collar_bps != 0) begin
       reference_price = wide_t'($signed(state.price));
       distance = absolute(wide_t'($signed(rec.price)) - reference_price);
       if (distance * 10000 > wide_t'(limits.collar_bps) * absolute(reference_price)) begin
