@@ -1146,9 +1146,9 @@ class szp_gate_model;
     return result;
   endfunction
 
-  // Order a report names by handle, generation, COID, account and session
-  // A report sees the handle's order only when that order's new order reached L before the
-  // report's slot
+  // Order a report names by handle, generation, COID, account, instrument, session and side, where
+  // a side byte other than 1 reads as a buy. A report sees the handle's order only when that
+  // order's new order reached L before the report's slot.
   function szp_model_order match_report(exec_rec_t report, int session, longint slot);
     szp_model_order order;
     if (!orders.exists(report.handle)) return null;
@@ -1156,7 +1156,7 @@ class szp_gate_model;
     if (order.ledger >= slot) return null;
     if (order.generation != report.generation || order.coid != report.coid ||
         order.account != report.account || order.instrument != report.instrument ||
-        order.session != session) begin
+        order.session != session || order.sell != (report.side == SIDE_SELL)) begin
       return null;
     end
     return order;
