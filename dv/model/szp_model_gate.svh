@@ -46,6 +46,13 @@ class szp_gate_model;
   // Places of a key in its two buckets and the stash
   localparam int KEY_PLACES = 12;
 
+  // Ends of the sums that fills feed
+  localparam wide_t NET_LOW = -(wide_t'(1) << 103);
+  localparam wide_t NET_HIGH = (wide_t'(1) << 103) - 1;
+  localparam wide_t POSITION_LOW = -(wide_t'(1) << 63);
+  localparam wide_t POSITION_HIGH = (wide_t'(1) << 63) - 1;
+  localparam wide_t GROSS_HIGH = (wide_t'(1) << 104) - 1;
+
   int num_sessions;
   int num_accounts;
   int num_instruments;
@@ -99,9 +106,11 @@ class szp_gate_model;
   int free_fills;
   int free_fills_full;
 
-  // Independent sums for the invariants
+  // Independent sums for the invariants, exact, with the end that each first reached
   wide_t fill_quantity[u64_t];
   wide_t fill_notional[int];
+  wide_t quantity_end[u64_t];
+  wide_t notional_end[int];
 
   // Statistics
   int anomaly_count;
@@ -179,6 +188,8 @@ class szp_gate_model;
     entries.delete();
     fill_quantity.delete();
     fill_notional.delete();
+    quantity_end.delete();
+    notional_end.delete();
     anomaly_count = 0;
     for (int kind = 0; kind < ANOMALY_W; kind++) anomaly_kinds[kind] = 0;
     kill.reset();
@@ -212,6 +223,35 @@ class szp_gate_model;
 
   static function wide_t positive(wide_t value);
     return value < 0 ? 0 : value;
+  endfunction
+
+  // Signed sums stay at an end from the change that reaches it
+  static function wide_t pinned_add(wide_t sum, wide_t change, wide_t low, wide_t high);
+    if (sum == low || sum == high) return sum;
+    sum += change;
+    if (sum <= low) return low;
+    if (sum >= high) return high;
+    return sum;
+  endfunction
+
+  static function bit at_end(wide_t sum, wide_t low, wide_t high);
+    return sum == low || sum == high;
+  endfunction
+
+  // G has only its upper end, because zero is an ordinary value
+  function wide_t gross_add(wide_t gross, wide_t change);
+    if (gross == GROSS_HIGH) return gross;
+    gross += change;
+    if (gross < 0) error($sformatf("gross position fell to %0d", gross));
+    return gross >= GROSS_HIGH ? GROSS_HIGH : gross;
+  endfunction
+
+  // First end that an exact running sum reached, zero while it is inside
+  static function wide_t end_reached(wide_t previous, wide_t sum, wide_t low, wide_t high);
+    if (previous != 0) return previous;
+    if (sum <= low) return low;
+    if (sum >= high) return high;
+    return 0;
   endfunction
 
   static function u64_t entry_key(int account, u64_t instrument);
@@ -446,6 +486,8 @@ class szp_gate_model;
     wide_t open_sell_qty = 0;
     bit sell = rec.side == SIDE_SELL;
     bit reducing;
+    bit net_pinned = at_end(row.net, NET_LOW, NET_HIGH);
+    bit position_pinned;
     void'(account_limits.lookup(rec.account, epoch, raw));
     limits.unpack(raw);
     void'(instrument_limits.lookup(index, epoch, raw));
@@ -455,28 +497,33 @@ class szp_gate_model;
       open_buy_qty = entries[key].open_buy_qty;
       open_sell_qty = entries[key].open_sell_qty;
     end
+
+    // A sum at an end stands for an unknown amount beyond it, so its limits fail on both sides
+    position_pinned = at_end(position, POSITION_LOW, POSITION_HIGH);
     if (!sell) begin
-      reducing = position + open_buy_qty + qty_delta <= 0;
+      reducing = !position_pinned && position + open_buy_qty + qty_delta <= 0;
       if (!reducing && row.open_buy + reserve_delta > wide_t'(limits.open_buy))
         return REASON_OPEN_BUY_LIMIT;
-      if (row.net + row.open_buy + reserve_delta > wide_t'(limits.net_long))
+      if (net_pinned || row.net + row.open_buy + reserve_delta > wide_t'(limits.net_long))
         return REASON_NET_LONG_LIMIT;
       if (!reducing && row.gross + row.open_buy + row.open_sell + reserve_delta > wide_t'(limits.gross)) begin
         return REASON_GROSS_LIMIT;
       end
-      if (!reducing && position + open_buy_qty + qty_delta > wide_t'(instrument.max_long)) begin
+      if (!reducing && (position_pinned ||
+                        position + open_buy_qty + qty_delta > wide_t'(instrument.max_long))) begin
         return REASON_POSITION_LONG_LIMIT;
       end
     end else begin
-      reducing = position - open_sell_qty - qty_delta >= 0;
+      reducing = !position_pinned && position - open_sell_qty - qty_delta >= 0;
       if (!reducing && row.open_sell + reserve_delta > wide_t'(limits.open_sell))
         return REASON_OPEN_SELL_LIMIT;
-      if (row.open_sell + reserve_delta - row.net > wide_t'(limits.net_short))
+      if (net_pinned || row.open_sell + reserve_delta - row.net > wide_t'(limits.net_short))
         return REASON_NET_SHORT_LIMIT;
       if (!reducing && row.gross + row.open_buy + row.open_sell + reserve_delta > wide_t'(limits.gross)) begin
         return REASON_GROSS_LIMIT;
       end
-      if (!reducing && open_sell_qty + qty_delta - position > wide_t'(instrument.max_short)) begin
+      if (!reducing && (position_pinned ||
+                        open_sell_qty + qty_delta - position > wide_t'(instrument.max_short))) begin
         return REASON_POSITION_SHORT_LIMIT;
       end
     end
@@ -765,12 +812,14 @@ class szp_gate_model;
     end
     open_total = row.gross + row.open_buy + row.open_sell;
     if (!limits.enabled) broken = {broken, " account disabled"};
+    if (at_end(row.net, NET_LOW, NET_HIGH)) broken = {broken, " net at an end"};
+    if (at_end(position, POSITION_LOW, POSITION_HIGH)) broken = {broken, " position at an end"};
     if (order.sell) begin
-      reducing = position - sell_qty >= 0;
+      reducing = !at_end(position, POSITION_LOW, POSITION_HIGH) && position - sell_qty >= 0;
       if (row.open_sell - row.net > wide_t'(limits.net_short)) broken = {broken, " net_short"};
       if (!reducing && row.open_sell > wide_t'(limits.open_sell)) broken = {broken, " open_sell"};
     end else begin
-      reducing = position + buy_qty <= 0;
+      reducing = !at_end(position, POSITION_LOW, POSITION_HIGH) && position + buy_qty <= 0;
       if (row.net + row.open_buy > wide_t'(limits.net_long)) broken = {broken, " net_long"};
       if (!reducing && row.open_buy > wide_t'(limits.open_buy)) broken = {broken, " open_buy"};
     end
@@ -908,7 +957,7 @@ class szp_gate_model;
     end
     foreach (flat[k]) begin
       szp_model_account row = account_row(int'(flat[k] >> 32));
-      row.gross -= absolute(entries[flat[k]].net);
+      row.gross = gross_add(row.gross, -absolute(entries[flat[k]].net));
       entries.delete(flat[k]);
       entry_rows.remove({32'd0, flat[k]});
       left_table({32'd0, flat[k]}, 0, last_ledger);
@@ -1025,16 +1074,31 @@ class szp_gate_model;
     wide_t notional = magnitude_of(price) * wide_t'(quantity);
     wide_t signed_quantity = sell ? -wide_t'(quantity) : wide_t'(quantity);
     wide_t signed_notional = sell ? -notional : notional;
-    row.net += signed_notional;
-    if (!fill_notional.exists(account)) fill_notional[account] = 0;
+    wide_t entry_before;
+    row.net = pinned_add(row.net, signed_notional, NET_LOW, NET_HIGH);
+
+    // Keep the exact sums beside the pinned ones for the invariants
+    if (!fill_notional.exists(account)) begin
+      fill_notional[account] = 0;
+      notional_end[account]  = 0;
+    end
     fill_notional[account] += signed_notional;
+    notional_end[account] = end_reached(notional_end[account], fill_notional[account], NET_LOW,
+                                        NET_HIGH);
     if (entry == null) return 0;
-    row.gross -= absolute(entry.net);
-    entry.position += signed_quantity;
-    entry.net += signed_notional;
-    row.gross += absolute(entry.net);
-    if (!fill_quantity.exists(key)) fill_quantity[key] = 0;
+
+    // Move G by the change of the entry's pinned net notional
+    entry_before = absolute(entry.net);
+    entry.position = pinned_add(entry.position, signed_quantity, POSITION_LOW, POSITION_HIGH);
+    entry.net = pinned_add(entry.net, signed_notional, NET_LOW, NET_HIGH);
+    row.gross = gross_add(row.gross, absolute(entry.net) - entry_before);
+    if (!fill_quantity.exists(key)) begin
+      fill_quantity[key] = 0;
+      quantity_end[key]  = 0;
+    end
     fill_quantity[key] += signed_quantity;
+    quantity_end[key] = end_reached(quantity_end[key], fill_quantity[key], POSITION_LOW,
+                                    POSITION_HIGH);
     return 1;
   endfunction
 
@@ -1235,6 +1299,7 @@ class szp_gate_model;
       wide_t buy = open_buy.exists(account) ? open_buy[account] : 0;
       wide_t sell = open_sell.exists(account) ? open_sell[account] : 0;
       wide_t net = fill_notional.exists(account) ? fill_notional[account] : 0;
+      if (notional_end.exists(account) && notional_end[account] != 0) net = notional_end[account];
       if (accounts[account].open_buy != buy || accounts[account].open_sell != sell) begin
         error($sformatf(
               "%s: account %0d reserved %0d/%0d, live orders sum to %0d/%0d",
@@ -1259,6 +1324,7 @@ class szp_gate_model;
       wide_t buy = buy_qty.exists(key) ? buy_qty[key] : 0;
       wide_t sell = sell_qty.exists(key) ? sell_qty[key] : 0;
       wide_t filled = fill_quantity.exists(key) ? fill_quantity[key] : 0;
+      if (quantity_end.exists(key) && quantity_end[key] != 0) filled = quantity_end[key];
       if (entries[key].open_buy_qty != buy || entries[key].open_sell_qty != sell) begin
         error($sformatf(
               "%s: entry %0h open quantity %0d/%0d, live orders sum to %0d/%0d",
@@ -1296,7 +1362,7 @@ class szp_gate_model;
       end
     end
     foreach (accounts[account]) begin
-      if (accounts[account].gross != gross[account]) begin
+      if (accounts[account].gross != GROSS_HIGH && accounts[account].gross != gross[account]) begin
         error($sformatf(
               "%s: account %0d gross %0d, entries sum to %0d",
               where,
