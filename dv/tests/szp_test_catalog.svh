@@ -287,6 +287,22 @@ class szp_test_catalog;
         szp_test_positions_readback_bubbles test = new(env);
         return test;
       end
+      "collar_reference_present": begin
+        szp_test_collar_reference_present test = new(env);
+        return test;
+      end
+      "fill_other_side": begin
+        szp_test_fill_other_side test = new(env);
+        return test;
+      end
+      "net_notional_ends": begin
+        szp_test_net_notional_ends test = new(env);
+        return test;
+      end
+      "entry_gross_ends": begin
+        szp_test_entry_gross_ends test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -27,5 +27,7 @@ package szp_test_pkg;
   `include "szp_test_sweep.svh"
   `include "szp_test_ahead.svh"
   `include "szp_test_readback.svh"
+  `include "szp_test_collar.svh"
+  `include "szp_test_ledgers.svh"
   `include "szp_test_catalog.svh"
 endpackage
