@@ -1007,6 +1007,12 @@ reason is registered for all four outcomes alike.
 The age of the reference price takes its low word at S+4 and its high word
 and compare at S+5.
 
+The reference row and the instrument flags decide at S+5 which reference
+checks apply. The missing and stale checks apply only when ``NEEDS_REFERENCE``
+is set. The collar applies whenever the row holds a valid price and
+``collar_bps`` is not zero, whether or not the flag is set, and a stale price
+still serves as r.
+
 Reference prices
 ~~~~~~~~~~~~~~~~
 

@@ -183,7 +183,7 @@ module szp_static
     early_reason_s6 <= early_reason;
     missing_s6 <= needs_reference && !reference_valid_s5;
     stale_s6 <= needs_reference && stale;
-    collar_on_s6 <= needs_reference && limits.collar_bps != '0;
+    collar_on_s6 <= reference_valid_s5 && limits.collar_bps != '0;
   end
 
   always_ff @(posedge clk) begin

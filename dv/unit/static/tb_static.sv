@@ -82,6 +82,7 @@ module tb_static #(
   int unsigned reason_seen[int];
   int unsigned ambiguous;
   int unsigned expected_dropped;
+  int unsigned collar_without_flag;
 
   reason_e reason_list[$] = '{
       REASON_NONE,
@@ -121,6 +122,7 @@ module tb_static #(
   logic fresh_reset;
   logic unit_time_step;
   int reference_spacing;
+  logic flag_never_set;
 
   // Random helpers
   function automatic logic [63:0] random64();
@@ -161,7 +163,7 @@ module tb_static #(
     entry = '0;
     entry.flags[INSTRUMENT_FLAG_RESTRICTED] = $urandom_range(0, 19) == 0;
     entry.flags[INSTRUMENT_FLAG_HALTED] = $urandom_range(0, 19) == 0;
-    entry.flags[INSTRUMENT_FLAG_NEEDS_REFERENCE] = $urandom_range(0, 9) < 6;
+    entry.flags[INSTRUMENT_FLAG_NEEDS_REFERENCE] = !flag_never_set && $urandom_range(0, 9) < 6;
     entry.flags[3] = 1'($urandom_range(0, 1));
     case ($urandom_range(
         0, 3
@@ -265,7 +267,7 @@ module tb_static #(
     age = now - ref_state.stamp;
     if (needs && global_entry.max_reference_age != 0 && age > {32'd0, global_entry.max_reference_age})
       return REASON_STALE_REFERENCE;
-    if (needs && entry.collar_bps != 0) begin
+    if (ref_state.valid && entry.collar_bps != 0) begin
       distance = $signed({{66{order.rec.price[63]}}, order.rec.price}) -
           $signed({{66{ref_state.price[63]}}, ref_state.price});
       if (distance < 0) distance = -distance;
@@ -582,6 +584,9 @@ module tb_static #(
     foreach (options[k]) begin
       if (options[k] == got) begin
         reason_seen[int'(got)] = reason_seen.exists(int'(got)) ? reason_seen[int'(got)] + 1 : 1;
+        if (got == REASON_PRICE_COLLAR
+            && !served_instrument[S+5].flags[INSTRUMENT_FLAG_NEEDS_REFERENCE])
+          collar_without_flag++;
         return;
       end
     end
@@ -788,8 +793,10 @@ module tb_static #(
     errors = 0;
     checks = 0;
     ambiguous = 0;
+    collar_without_flag = 0;
     reference_spacing = 6;
     unit_time_step = 1'b0;
+    flag_never_set = 1'b0;
     for (int e = 0; e < 2; e++) begin
       global_table[e] = '0;
       global_table[e].max_reference_age = (e == 0) ? 32'd0 : 32'd400;
@@ -807,6 +814,13 @@ module tb_static #(
     $display("[%0t] reference bursts with two-cycle spacing", $time);
     reference_spacing = 2;
     run_phase(int'(cycles) / 4, 1'b1, -1);
+
+    // Clear NEEDS_REFERENCE on every entry, so only the collar reads the reference
+    $display("[%0t] no instrument needs a reference price", $time);
+    reference_spacing = 6;
+    flag_never_set = 1'b1;
+    entry_table.delete();
+    run_phase(int'(cycles) / 8, 1'b0, -1);
 
     // Let the last orders drain
     reference_spacing = 6;
@@ -833,6 +847,12 @@ module tb_static #(
         $display("ERROR reason %0d never produced", reason_list[k]);
         errors++;
       end
+    end
+    $display("[%0t] %0d collar rejects of instruments without NEEDS_REFERENCE", $time,
+             collar_without_flag);
+    if (collar_without_flag == 0) begin
+      $display("ERROR no collar reject of an instrument without NEEDS_REFERENCE");
+      errors++;
     end
     if (expected_dropped == 0) begin
       $display("ERROR no reference was dropped");
