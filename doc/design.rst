@@ -143,6 +143,14 @@ the read, and the lane captures it at stage 3 and puts it in place of the row
 at S+4, as before. The execution lane reads at S with the report's handle and
 keeps the direct read of its own arrays.
 
+``szp_exec_view`` matches a report at stage 3. The report's handle must be in
+range and name an order whose generation, session, COID, account, instrument
+and side equal the report's, where a side byte other than 1 reads as a buy. A
+report that matches nothing leaves the order alone and is flagged unknown, or
+unattributed if it is a fill. ``szp_exposure`` signs every fill by the
+report's side, and the release that the lane sends with a matched report uses
+the order's side, which is then the same. ``szp_exec_chk`` asserts both.
+
 The execution lane follows the writes at L from S to L-1 in the same way,
 except an allocation. An allocation of the report's handle in that window marks
 the copy reallocated, and the report then matches nothing, even when it names

@@ -103,10 +103,10 @@ module szp_exec_view
       end
     end
 
-    // Match handle, generation, session, client order ID, account and instrument
+    // Match handle, generation, session, client order ID, account, instrument and side
     identity = order.generation == ex[3].generation && order.session == ex[3].session
         && order.coid == ex[3].coid && order.account == ex[3].account
-        && order.instrument == ex[3].instrument;
+        && order.instrument == ex[3].instrument && order.sell == ex[3].report_sell;
     rec.matched = ex[3].valid && ex[3].handle_ok && !ex[3].reallocated && order.valid && identity;
     outcome = outcome_of(ex[3], rec.matched, state);
     rec.outcome_alt = outcome_of(ex[3], rec.matched, state_alt);

@@ -31,7 +31,11 @@ module szp_exec_chk
     input logic [NOTIONAL_W-1:0] exec_write_reserved,
     input logic [QTY_W-1:0] exec_write_reserved_qty,
     input logic free_valid,
-    input logic [ANOMALY_W-1:0] anomaly
+    input logic [ANOMALY_W-1:0] anomaly,
+    input logic report_matched,
+    input logic report_sell,
+    input logic order_sell,
+    input logic delta_sell
 );
   localparam logic [ANOMALY_W-1:0] OUTCOME = ANOMALY_W'((1 << ANOMALY_UNKNOWN)
       | (1 << ANOMALY_LATE_FILL) | (1 << ANOMALY_OVERFILL) | (1 << ANOMALY_UNATTRIBUTED)
@@ -77,6 +81,15 @@ module szp_exec_chk
       free_valid |-> exec_write_valid && exec_write_closed)
   else $error("szp_exec_chk: free without a closing write");
 
+  // A report matches only an order of its own side
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      apply && report_matched |-> order_sell == report_sell)
+  else $error("szp_exec_chk: report matched an order of the other side");
+
+  // The exposure unit signs a fill by the report's side, so releases must use the same side
+  assert property (@(posedge clk) disable iff (rst || !armed) apply |-> delta_sell == report_sell)
+  else $error("szp_exec_chk: release side differs from the report's side");
+
   // One outcome per report
   assert property (@(posedge clk) disable iff (rst || !armed) $onehot0(anomaly & OUTCOME))
   else $error("szp_exec_chk: more than one outcome flagged %b", anomaly);
@@ -111,5 +124,9 @@ bind szp_exec szp_exec_chk #(
     .exec_write_reserved    (link.exec_write.row.reserved),
     .exec_write_reserved_qty(link.exec_write.row.reserved_qty),
     .free_valid             (link.free_valid),
-    .anomaly                (anomaly)
+    .anomaly                (anomaly),
+    .report_matched         (ex[8].matched && !ex[8].reallocated),
+    .report_sell            (ex[8].report_sell),
+    .order_sell             (ex[8].copy.order.sell),
+    .delta_sell             (delta.sell)
 );

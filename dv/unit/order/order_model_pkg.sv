@@ -106,10 +106,12 @@ package order_model_pkg;
     int unsigned fresh_next;
     free_t free_queue[$];
     int live_by_key[string];
+    int unsigned side_mismatches;
 
     function new(int unsigned handles);
       num_handles = handles;
       orders = new[handles];
+      side_mismatches = 0;
       reset();
     endfunction
 
@@ -202,6 +204,8 @@ package order_model_pkg;
         matched = o.allocated && o.generation == 32'(report.generation) && o.session == session
             && o.coid == report.coid && o.account == report.account
             && o.instrument == report.instrument && o.created < slot;
+        if (matched && o.sell != e.sell) side_mismatches++;
+        matched = matched && o.sell == e.sell;
       end
       if (!matched) begin
         e.anomaly[is_fill?ANOMALY_UNATTRIBUTED : ANOMALY_UNKNOWN] = 1;

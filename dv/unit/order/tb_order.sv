@@ -451,6 +451,14 @@ module tb_order #(
       r.account = o.account;
       r.instrument = o.instrument;
       r.side = o.sell ? SIDE_SELL : SIDE_BUY;
+
+      // Name the other side now and then, or a side byte above 1, which reads as a buy
+      case ($urandom_range(39))
+        0: r.side = o.sell ? SIDE_BUY : SIDE_SELL;
+        1: r.side = o.sell ? 8'($urandom_range(255, 2)) : SIDE_SELL;
+        2: if (!o.sell) r.side = 8'($urandom_range(255, 2));
+        default: ;
+      endcase
       kind = $urandom_range(19);
       if (pick < 20 && kind > 7 && kind < 12) kind = 12 + $urandom_range(7);
       if ($urandom_range(99) < churn_percent) kind = 8;
@@ -1368,6 +1376,16 @@ module tb_order #(
   // Reset and wait for the sweep
   task automatic reset_dut(int unsigned hold);
     int unsigned busy_cycles;
+    slot_t s3;
+
+    // Give the records in flight their lookup results up to the reset edge
+    if (traffic) begin
+      s3 = slots[ring(cycle-3)];
+      lookup.ord_coid_hit = s3.used && s3.lookup_hit;
+      lookup.ord_coid_handle = HANDLE_W'(s3.lookup_handle);
+      lookup.ord_coid_generation = GEN_W'(s3.lookup_generation);
+      lookup.ord_coid_handle_ahead = HANDLE_W'(slots[ring(cycle-2)].lookup_handle);
+    end
     @(negedge clk);
     rst = 1'b1;
     traffic = 1'b0;
@@ -1509,6 +1527,7 @@ module tb_order #(
              near_accepted, near_rejected);
     $display("races: %0d reports with release variants, capacity %0d, readbacks %0d",
              near_variants, capacity_rejects, readbacks);
+    $display("reports on the other side of their order: %0d", model.side_mismatches);
     foreach (reason_count[r]) $display("reason %0d: %0d", r, reason_count[r]);
     foreach (gate_reasons[r]) $display("gate cancel reason %0d: %0d", r, gate_reasons[r]);
     $display("records one or two slots behind a record of their order: %0d", related_records);
@@ -1533,7 +1552,8 @@ module tb_order #(
         fail("directed cases did not all run as planned");
       end
     end else if (anomaly_count[ANOMALY_OVERFILL] == 0 || anomaly_count[ANOMALY_LATE_FILL] == 0
-        || anomaly_count[ANOMALY_UNATTRIBUTED] == 0 || pending_fill == 0
+        || anomaly_count[ANOMALY_UNATTRIBUTED] == 0 || model.side_mismatches == 0
+        || pending_fill == 0
         || readbacks < int'(NUM_HANDLES)) begin
       fail("a required corner case did not occur");
     end
