@@ -966,6 +966,13 @@ into one. Because the merged read carries one epoch, the checker asserts that
 a static read always comes with a rate read and that both carry the same
 epoch.
 
+A gate cancel takes its slot with epoch 0, and ``szp_exposure`` reads the
+account table in that slot as for any order record. The data is not used,
+because a gate cancel is judged by the order verdict alone. Once an entry has
+been staged in two epochs, that read finds no version of epoch 0, so the
+epoch checkers leave the reads of a gate cancel's slot out in every table
+(see Formal proofs, Checkers in simulation).
+
 Static checks
 -------------
 

@@ -326,9 +326,12 @@ hold, the audit hold and the register writes to ``COMMIT``, ``STAGE_TABLE``,
 staging write can come in any cycle relative to any beat. The epoch registers
 are not written. The harness reads the account, session and global tables at
 each order's slot and the instrument table three slots later, each with the
-epoch the slot carries. The tick check is replaced by
-``formal/szp_config_tick_free.sv``, which gives either verdict a cycle after
-its start.
+epoch the slot carries. The gate-cancel offer of ``szp_issue`` is tied low, so
+every slot holds a client record. A gate cancel takes its slot with epoch 0
+and is judged by the order verdict alone, so its reads are not an order's
+reads, and the checkers in simulation leave them out as well. The tick check
+is replaced by ``formal/szp_config_tick_free.sv``, which gives either verdict
+a cycle after its start.
 
 The harness counts the epoch in force from the commit handshakes (a commit at
 Tc counts for records completing from Tc+8), finds each record's completion
@@ -561,7 +564,12 @@ stamp of every client order at its slot against its completion on ``s_ord``,
 follows both versions of every entry of the four limit tables and checks
 every pipeline read and every staging write, including the staging tag (not
 checked for a write during which the epoch registers were loaded, which the
-proof leaves out). The top-level tests ``commit_boundary``, ``epoch_wrap``
+proof leaves out). The reads of a gate cancel's slot are not checked. The
+checker marks them by table, at the slot for the account, session and global
+tables and three cycles later for the instrument table, and writes the marks
+into the ``szp_config_chk`` instance of ``u_config``, whose version check
+leaves the same reads out. In a unit testbench of ``szp_config`` the marks
+stay clear. The top-level tests ``commit_boundary``, ``epoch_wrap``
 and ``model_stage_before_boundary`` of the small build pass with the tag
 check. Both are compiled into every
 top-level test through ``rtl/szp_sva.f``, and their binds sit in their own

@@ -53,10 +53,20 @@ module szp_config_chk
     input logic [1:0] readback_table
 );
   logic [3:0] read_pending;
+  logic [3:0] gate_pending;
+
+  // Reads of a gate cancel's slot. szp_epoch_proof_chk writes them at the top level, and they
+  // stay clear where the unit is tested alone.
+  logic [3:0] gate_read = '0;
 
   always_ff @(posedge clk) begin
-    if (rst) read_pending <= '0;
-    else read_pending <= read_enable;
+    if (rst) begin
+      read_pending <= '0;
+      gate_pending <= '0;
+    end else begin
+      read_pending <= read_enable;
+      gate_pending <= gate_read;
+    end
   end
 
   // No transfer is taken in reset or while the block initializes
@@ -109,9 +119,10 @@ module szp_config_chk
     assert property (@(posedge clk) disable iff (rst)
         access_grant[t] && access_write |-> !staging_hold && !commit);
 
-    // Every read finds a version no later than its epoch
+    // Every read but a gate cancel's finds a version no later than its epoch
     assert property (@(posedge clk) disable iff (rst || init_busy)
-        read_pending[t] |-> read_tag_0[t] <= read_epoch[t] || read_tag_1[t] <= read_epoch[t]);
+        read_pending[t] && !gate_pending[t]
+        |-> read_tag_0[t] <= read_epoch[t] || read_tag_1[t] <= read_epoch[t]);
   end
   assert property (@(posedge clk) disable iff (rst)
       (|access_grant) && access_write |-> access_tag == committed + 1);

@@ -50,6 +50,7 @@ module szp_epoch_proof_chk
   localparam int unsigned MAX_ENTRIES = NUM_INSTRUMENTS > NUM_ACCOUNTS ? NUM_INSTRUMENTS
       : NUM_ACCOUNTS;
   localparam int unsigned ENTRY_W = $clog2(MAX_ENTRIES);
+  localparam int unsigned READ_STAGE[4] = '{STAGE_SLOT, STAGE_LOOKUP, STAGE_SLOT, STAGE_SLOT};
 
   // Epoch in force and committed epoch, counted from the register writes
   logic [COMMIT_DELAY-1:0] commit_delay;
@@ -138,6 +139,26 @@ module szp_epoch_proof_chk
     end
   end
 
+  // Mark the reads of a gate cancel's slot in each table
+  logic [STAGE_LOOKUP:0] gate_slot;
+  logic [STAGE_LOOKUP:1] gate_slot_q;
+  logic [3:0] gate_read;
+
+  assign gate_slot = {gate_slot_q, slot_ord_valid && slot_gate_cancel};
+
+  always_ff @(posedge clk) begin
+    if (rst) gate_slot_q <= '0;
+    else gate_slot_q <= gate_slot[STAGE_LOOKUP-1:0];
+  end
+
+  always_comb begin
+    for (int t = 0; t < 4; t++) gate_read[t] = gate_slot[READ_STAGE[t]];
+  end
+
+  // A gate cancel reads with epoch 0, which is no order's epoch once a commit has replaced
+  // that version. szp_config cannot see the slots, so its checker takes these marks from here.
+  always @(gate_read) u_config.u_config_chk.gate_read = gate_read;
+
   // Two newest versions of every entry as the staging writes made them
   logic [EPOCH_W-1:0] newest_tag[4][MAX_ENTRIES];
   logic [LIMIT_ENTRY_W-1:0] newest_data[4][MAX_ENTRIES];
@@ -202,7 +223,7 @@ module szp_epoch_proof_chk
   end
 
   always_ff @(posedge clk) begin
-    expect_valid[0] <= rst ? '0 : read_enable;
+    expect_valid[0] <= rst ? '0 : read_enable & ~gate_read;
     expect_data[0]  <= read_expected;
     for (int stage = 1; stage < READ_LATENCY; stage++) begin
       expect_valid[stage] <= rst ? '0 : expect_valid[stage-1];
@@ -244,9 +265,10 @@ module szp_epoch_proof_chk
   else $error("szp_epoch_proof_chk: staging write tagged %0d, expected %0d", access_tag,
               committed + 1'b1);
 
-  // Check that every read returns the version of the epoch it carries
+  // Check that every read but a gate cancel's returns the version of the epoch it carries
   for (genvar t = 0; t < 4; t++) begin : g_table
-    assert property (@(posedge clk) disable iff (rst) read_enable[t] |-> read_known[t])
+    assert property (@(posedge clk) disable iff (rst) read_enable[t] && !gate_read[t]
+        |-> read_known[t])
     else $error("szp_epoch_proof_chk: table %0d read with epoch %0d whose version was replaced", t,
                 read_epoch[t]);
 
