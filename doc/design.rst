@@ -143,6 +143,14 @@ the read, and the lane captures it at stage 3 and puts it in place of the row
 at S+4, as before. The execution lane reads at S with the report's handle and
 keeps the direct read of its own arrays.
 
+``szp_exec_view`` matches a report at stage 3. The report's handle must be in
+range and name an order whose generation, session, COID, account, instrument
+and side equal the report's, where a side byte other than 1 reads as a buy. A
+report that matches nothing leaves the order alone and is flagged unknown, or
+unattributed if it is a fill. ``szp_exposure`` signs every fill by the
+report's side, and the release that the lane sends with a matched report uses
+the order's side, which is then the same. ``szp_exec_chk`` asserts both.
+
 The execution lane follows the writes at L from S to L-1 in the same way,
 except an allocation. An allocation of the report's handle in that window marks
 the copy reallocated, and the report then matches nothing, even when it names
@@ -1082,6 +1090,13 @@ into one. Because the merged read carries one epoch, the checker asserts that
 a static read always comes with a rate read and that both carry the same
 epoch.
 
+A gate cancel takes its slot with epoch 0, and ``szp_exposure`` reads the
+account table in that slot as for any order record. The data is not used,
+because a gate cancel is judged by the order verdict alone. Once an entry has
+been staged in two epochs, that read finds no version of epoch 0, so the
+epoch checkers leave the reads of a gate cancel's slot out in every table
+(see Formal proofs, Checkers in simulation).
+
 Static checks
 -------------
 
@@ -1130,6 +1145,12 @@ reason is registered for all four outcomes alike.
 
 The age of the reference price takes its low word at S+4 and its high word
 and compare at S+5.
+
+The reference row and the instrument flags decide at S+5 which reference
+checks apply. The missing and stale checks apply only when ``NEEDS_REFERENCE``
+is set. The collar applies whenever the row holds a valid price and
+``collar_bps`` is not zero, whether or not the flag is set, and a stale price
+still serves as r.
 
 Reference prices
 ~~~~~~~~~~~~~~~~
