@@ -16,7 +16,11 @@ interface szp_rec_if #(
   // The last beat of the record held in rec can be taken in this cycle
   logic ahead;
 
+  // Keep tready low on a beat that would complete a record
+  logic last_beat_hold;
+
   modport framer(output valid, output rec, output reason, output launch, output epoch,
-                 output ahead);
-  modport issue(input valid, input rec, input reason, input launch, input epoch, input ahead);
+                 output ahead, input last_beat_hold);
+  modport issue(input valid, input rec, input reason, input launch, input epoch, input ahead,
+                output last_beat_hold);
 endinterface

@@ -40,6 +40,9 @@ interface szp_slot_if (
   logic [ACCOUNT_FIELD_W-1:0] ahead_rb_account;
   logic [INSTRUMENT_ID_W-1:0] ahead_rb_key;
 
+  // An instrument command has not yet taken the order lane's port of the instrument table
+  logic command_waiting;
+
   modport issue(
       output slot_valid, output session,
       output ord_valid, output ord, output ord_reason, output ord_launch, output ord_epoch,
@@ -48,7 +51,7 @@ interface szp_slot_if (
       output ahead_session, output ahead_ord_valid, output ahead_ord_coid, output ahead_ord_account,
       output ahead_ord_instrument, output ahead_exe_valid, output ahead_exe_account,
       output ahead_exe_instrument, output ahead_rb_valid, output ahead_rb_table, output ahead_rb_account,
-      output ahead_rb_key
+      output ahead_rb_key, input command_waiting
   );
   modport unit(
       input slot_valid, input session,
@@ -59,5 +62,15 @@ interface szp_slot_if (
       input ahead_ord_instrument, input ahead_exe_valid, input ahead_exe_account,
       input ahead_exe_instrument, input ahead_rb_valid, input ahead_rb_table, input ahead_rb_account,
       input ahead_rb_key
+  );
+  modport lookup(
+      input slot_valid, input session,
+      input ord_valid, input ord, input ord_reason, input ord_launch, input ord_epoch,
+      input exe_valid, input exe, input exe_reason, input exe_launch,
+      input rb_valid, input rb_table, input rb_index, input rb_key,
+      input ahead_session, input ahead_ord_valid, input ahead_ord_coid, input ahead_ord_account,
+      input ahead_ord_instrument, input ahead_exe_valid, input ahead_exe_account,
+      input ahead_exe_instrument, input ahead_rb_valid, input ahead_rb_table, input ahead_rb_account,
+      input ahead_rb_key, output command_waiting
   );
 endinterface

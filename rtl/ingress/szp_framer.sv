@@ -74,9 +74,9 @@ module szp_framer
     end
   end
 
-  // Gate tready. A beat that would end a record waits until the stream's last tlast is
-  // 6 cycles old, so records complete at most once every 6 cycles.
-  assign end_block = (s_tlast || (at_last_beat && !discard)) && (tlast_age < SPACING);
+  // Gate tready, holding a beat that would end a record for spacing or for a waiting command
+  assign end_block = (s_tlast || (at_last_beat && !discard))
+      && (tlast_age < SPACING || SEQUENCED && out.last_beat_hold && !discard);
   assign short_block = short_wait && (first_age < SPACING);
   assign s_tready = !rst && !hold && !end_block && !short_block && !update_block;
   assign accept = s_tvalid && s_tready;

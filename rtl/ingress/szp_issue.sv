@@ -46,10 +46,10 @@ module szp_issue
   logic       [NUM_SESSIONS-1:0][RECORD_W-1:0] exe_wait_rec;
   reason_e    [NUM_SESSIONS-1:0]               exe_wait_reason;
   logic       [NUM_SESSIONS-1:0][ STAMP_W-1:0] exe_wait_launch;
-
   logic                                        ord_issue;
   logic                                        exe_issue;
   logic                                        cancel_issue;
+  logic                                        readback_first;
   order_rec_t                                  cancel_rec;
   order_rec_t                                  client_rec;
 
@@ -114,7 +114,7 @@ module szp_issue
   assign exe_issue = exe_wait_valid[slot_session] || exe_in_valid[slot_session];
 
   // Place a gate cancel in an order lane that no client record uses
-  assign cancel_issue = !rst && !ord_issue && gate_cancel.offer_valid[slot_session];
+  assign cancel_issue = !rst && !ord_issue && gate_cancel.offer_valid[slot_session] && !readback_first;
 
   for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_take
     assign gate_cancel.take[session] = cancel_issue && slot_session == SLOT_W'(session);
@@ -170,10 +170,70 @@ module szp_issue
     end
   end
 
+  // Count the cycles that each register command has waited
+  localparam int unsigned HOLD_WAIT = 32;
+  localparam int unsigned WAIT_W = $clog2(HOLD_WAIT);
+  localparam logic [WAIT_W-1:0] WAIT_FULL = WAIT_W'(HOLD_WAIT - 1);
+
+  logic [WAIT_W-1:0] readback_waited;
+  logic [WAIT_W-1:0] command_waited;
+  logic readback_waiting;
+  logic readback_hold_next;
+  logic command_hold_next;
+  logic readback_hold;
+  logic readback_hold_positions;
+  logic last_beat_hold;
+
+  assign readback_waiting = readback.req_valid && !readback.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst || !readback_waiting) begin
+      readback_waited <= '0;
+    end else if (readback_waited != WAIT_FULL) begin
+      readback_waited <= readback_waited + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || !slot.command_waiting) begin
+      command_waited <= '0;
+    end else if (command_waited != WAIT_FULL) begin
+      command_waited <= command_waited + 1'b1;
+    end
+  end
+
+  // Hold last beats from the 33rd cycle of a wait until the command takes its slot or port
+  assign readback_hold_next = readback_waiting && readback_waited == WAIT_FULL;
+  assign command_hold_next = slot.command_waiting && command_waited == WAIT_FULL;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      readback_hold  <= 1'b0;
+      last_beat_hold <= 1'b0;
+    end else begin
+      readback_hold  <= readback_hold_next;
+      last_beat_hold <= readback_hold_next || command_hold_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (readback_hold_next) begin
+      readback_hold_positions <= readback.req_table == readback.TABLE_POSITION_LEDGER;
+    end
+  end
+
+  // Send the hold to every framer straight from its register
+  for (genvar session = 0; session < NUM_SESSIONS; session++) begin : g_hold
+    assign ord_rec[session].last_beat_hold = last_beat_hold;
+    assign exe_rec[session].last_beat_hold = last_beat_hold;
+  end
+
   // Preview the next slot from the waiting records and the framers
   logic [SLOT_W-1:0] next_session;
   logic ord_next_held;
   logic exe_next_held;
+  logic ord_next_ahead;
+  logic exe_next_ahead;
 
   assign next_session = (slot_session == LAST_SESSION) ? '0 : slot_session + 1'b1;
 
@@ -183,6 +243,10 @@ module szp_issue
       || ord_in_valid[next_session] && next_session != slot_session;
   assign exe_next_held = exe_wait_valid[next_session]
       || exe_in_valid[next_session] && next_session != slot_session;
+
+  // A framer under the hold cannot take its last beat in this cycle, so its record is left out
+  assign ord_next_ahead = ord_in_ahead[next_session] && !last_beat_hold;
+  assign exe_next_ahead = exe_in_ahead[next_session] && !last_beat_hold;
 
   always_comb begin
     // Only the keys of the records are previewed
@@ -197,7 +261,7 @@ module szp_issue
     end else begin
       ord_next = order_rec_t'(ord_in_rec[next_session]);
       slot.ahead_ord_valid = ord_next_held ? ord_in_reason[next_session] == REASON_NONE
-          : ord_in_ahead[next_session];
+          : ord_next_ahead;
     end
 
     if (exe_wait_valid[next_session]) begin
@@ -206,7 +270,7 @@ module szp_issue
     end else begin
       exe_next = exec_rec_t'(exe_in_rec[next_session]);
       slot.ahead_exe_valid = exe_next_held ? exe_in_reason[next_session] == REASON_NONE
-          : exe_in_ahead[next_session];
+          : exe_next_ahead;
     end
 
     slot.ahead_session = SESSION_W'(next_session);
@@ -217,7 +281,7 @@ module szp_issue
     slot.ahead_exe_instrument = exe_next.instrument;
 
     // A readback can take a slot for which no order is shown
-    slot.ahead_rb_valid = !ord_next_held && !ord_in_ahead[next_session];
+    slot.ahead_rb_valid = !ord_next_held && !ord_next_ahead;
     slot.ahead_rb_table = readback.req_table;
     slot.ahead_rb_account = readback.req_index[ACCOUNT_FIELD_W-1:0];
     slot.ahead_rb_key = readback.req_key;
@@ -232,6 +296,9 @@ module szp_issue
     if (rst) readback_previewed <= 1'b0;
     else readback_previewed <= slot.ahead_rb_valid;
   end
+
+  // Give a held readback the slot ahead of a gate cancel, so that a sweep cannot keep it waiting
+  assign readback_first = readback_hold && (!readback_hold_positions || readback_previewed);
 
   assign readback.req_ready = readback.req_valid && !ord_issue && !cancel_issue && !rst
       && (readback.req_table != readback.TABLE_POSITION_LEDGER || readback_previewed);

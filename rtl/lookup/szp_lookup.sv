@@ -8,7 +8,7 @@ module szp_lookup
 ) (
     input logic clk,
     input logic rst,
-    szp_slot_if.unit slot,
+    szp_slot_if.lookup slot,
     szp_ledger_if.unit ledger,
     szp_order_ctx_if.user order_ctx,
     szp_exec_delta_if.user exec_delta,
@@ -88,7 +88,8 @@ module szp_lookup
       .req_index   (cmd.req_index),
       .resp_valid  (cmd.resp_valid),
       .resp_status (cmd.resp_status),
-      .resp_index  (cmd.resp_index)
+      .resp_index  (cmd.resp_index),
+      .command_waiting(slot.command_waiting)
   );
 
   // Client order IDs

@@ -36,7 +36,8 @@ module szp_lookup_instr
     input logic [VALUE_W-1:0] req_index,
     output logic resp_valid,
     output logic [2:0] resp_status,
-    output logic [VALUE_W-1:0] resp_index
+    output logic [VALUE_W-1:0] resp_index,
+    output logic command_waiting
 );
 
   localparam int unsigned ROWS = (NUM_INSTRUMENTS / BUCKET_SLOTS > 2)
@@ -265,5 +266,8 @@ module szp_lookup_instr
   assign resp_valid  = state == CMD_RESPOND;
   assign resp_status = status;
   assign resp_index  = status_index;
+
+  // Report a command that has not yet taken its port
+  assign command_waiting = state == CMD_PAUSE || state == CMD_LOOKUP;
 
 endmodule

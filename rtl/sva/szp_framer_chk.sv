@@ -9,6 +9,10 @@ module szp_framer_chk
     input logic               clk,
     input logic               rst,
     input logic               hold,
+    // Reference records are never held for a command
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic               last_beat_hold,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic               s_tvalid,
     input logic               s_tready,
     input logic               s_tlast,
@@ -66,6 +70,12 @@ module szp_framer_chk
   assert property (@(posedge clk) disable iff (rst)
       s_tvalid && s_tready && s_tlast |-> since_tlast >= RECORD_SPACING)
   else $error("szp_framer_chk: tlast accepted %0d cycles after the previous one", since_tlast);
+
+  // Check that no record completes under the last-beat hold
+  if (KIND != FRAMER_REFERENCE) begin : g_last_beat_hold
+    assert property (@(posedge clk) disable iff (rst) last_beat_hold |-> !complete)
+    else $error("szp_framer_chk: record completed under the last-beat hold");
+  end
 
   // Check record spacing and stamps
   assert property (@(posedge clk) disable iff (rst) complete |-> since_complete >= RECORD_SPACING)
@@ -133,6 +143,7 @@ bind szp_framer szp_framer_chk #(
     .clk         (clk),
     .rst         (rst),
     .hold        (hold),
+    .last_beat_hold(out.last_beat_hold),
     .s_tvalid    (s_tvalid),
     .s_tready    (s_tready),
     .s_tlast     (s_tlast),

@@ -19,7 +19,9 @@ module szp_issue_chk
     input logic                    req_valid,
     input logic                    req_ready,
     input logic [             1:0] req_table,
-    input logic                    ahead_rb_valid
+    input logic                    ahead_rb_valid,
+    input logic                    command_waiting,
+    input logic                    last_beat_hold
 );
 
   localparam logic [1:0] TABLE_POSITIONS = 2'd1;
@@ -58,6 +60,43 @@ module szp_issue_chk
       |-> !$past(rst) && $past(ahead_rb_valid))
   else $error("szp_issue_chk: positions readback in a slot that the preview gave an order");
 
+  // Count the cycles that each command has waited, the current one included
+  localparam int unsigned HOLD_WAIT = 32;
+
+  logic readback_waiting;
+  int unsigned readback_waited;
+  int unsigned command_waited;
+
+  assign readback_waiting = req_valid && !req_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      readback_waited <= 0;
+      command_waited  <= 0;
+    end else begin
+      readback_waited <= readback_waiting ? readback_waited + 1 : 0;
+      command_waited  <= command_waiting ? command_waited + 1 : 0;
+    end
+  end
+
+  // Check that the hold follows a wait of 32 cycles and nothing else
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> last_beat_hold == $past(
+      readback_waiting && readback_waited + 1 >= HOLD_WAIT
+      || command_waiting && command_waited + 1 >= HOLD_WAIT))
+  else $error("szp_issue_chk: last-beat hold %b after waits of %0d and %0d cycles",
+              last_beat_hold, $past(readback_waited), $past(command_waited));
+
+  // Check that a held command takes its slot or port while the sessions come round once
+  assert property (@(posedge clk) disable iff (rst)
+      readback_waiting && readback_waited + 1 == HOLD_WAIT |=> ##[0:NUM_SESSIONS] req_ready)
+  else $error("szp_issue_chk: held readback took no slot within %0d cycles", NUM_SESSIONS + 1);
+
+  assert property (@(posedge clk) disable iff (rst)
+      command_waiting && command_waited + 1 == HOLD_WAIT |=> ##[0:NUM_SESSIONS + 1]
+      !command_waiting)
+  else $error("szp_issue_chk: held instrument command took no port within %0d cycles",
+              NUM_SESSIONS + 1);
+
 endmodule
 
 bind szp_issue szp_issue_chk #(
@@ -77,5 +116,7 @@ bind szp_issue szp_issue_chk #(
     .req_valid     (readback.req_valid),
     .req_ready     (readback.req_ready),
     .req_table     (readback.req_table),
-    .ahead_rb_valid(slot.ahead_rb_valid)
+    .ahead_rb_valid(slot.ahead_rb_valid),
+    .command_waiting(slot.command_waiting),
+    .last_beat_hold(last_beat_hold)
 );
