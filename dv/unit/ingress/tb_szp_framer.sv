@@ -67,8 +67,12 @@ module tb_szp_framer;
       if (written) queued--;
     endfunction
 
-    function bit ready(int cycle, bit hold, bit last);
+    function bit ready(int cycle, bit hold, bit last_hold, bit last);
       if (hold) return 0;
+      if (kind != REFERENCE && last_hold && !discard &&
+          (last || received.size() == beats_per_record - 1)) begin
+        return 0;
+      end
       if (kind == REFERENCE && queued + ((update_at == cycle) ? 1 : 0) >= 2) return 0;
       if ((last || (!discard && received.size() == beats_per_record - 1)) &&
           cycle - last_tlast < RECORD_SPACING) begin
@@ -160,6 +164,7 @@ module tb_szp_framer;
 
   logic                           rst;
   logic [STREAMS-1:0]             hold;
+  logic [STREAMS-1:0]             last_hold;
   logic [STREAMS-1:0]             s_tvalid;
   logic [STREAMS-1:0]             s_tready;
   logic [STREAMS-1:0][BEAT_W-1:0] s_tdata;
@@ -174,6 +179,10 @@ module tb_szp_framer;
   szp_rec_if ord_out (.clk(clk));
   szp_rec_if exe_out (.clk(clk));
   szp_rec_if #(.WIDTH(REF_W)) ref_out (.clk(clk));
+
+  assign ord_out.last_beat_hold = last_hold[ORDER];
+  assign exe_out.last_beat_hold = last_hold[EXECUTION];
+  assign ref_out.last_beat_hold = last_hold[REFERENCE];
 
   szp_framer #(
       .KIND   (ORDER),
@@ -236,6 +245,8 @@ module tb_szp_framer;
   int          percent_error;
   int          percent_length;
   int          percent_hold;
+  int          percent_last_hold;
+  int          last_holds         [STREAMS];
   int          percent_gap;
   int          percent_reset;
   bit          directed_dr1;
@@ -426,6 +437,7 @@ module tb_szp_framer;
     percent_error = 0;
     percent_length = 0;
     percent_hold = 0;
+    percent_last_hold = 0;
     percent_gap = 20;
     percent_reset = 0;
     directed_dr1 = 0;
@@ -442,6 +454,12 @@ module tb_szp_framer;
         percent_error  = 20;
         percent_length = 20;
       end
+      "framer_last_beat_hold": begin
+        percent_last_hold = 60;
+        percent_error = 20;
+        percent_length = 30;
+        percent_gap = 5;
+      end
       "framer_reset": begin
         percent_reset  = 1;
         percent_error  = 20;
@@ -453,6 +471,7 @@ module tb_szp_framer;
         percent_error = 30;
         percent_length = 20;
         percent_hold = 15;
+        percent_last_hold = 15;
         percent_reset = 1;
         percent_gap = 30;
       end
@@ -476,12 +495,14 @@ module tb_szp_framer;
       consumed[stream] = 0;
       dropped[stream] = 0;
       dr1_open[stream] = directed_dr1;
+      last_holds[stream] = 0;
     end
     errors = 0;
     resets = 0;
     first_cycle_beats = 0;
     rst = 1'b1;
     hold = '0;
+    last_hold = '0;
     ref_written = 1'b0;
     s_tvalid = '0;
     s_tdata = '0;
@@ -520,6 +541,7 @@ module tb_szp_framer;
       // Drive hold and epoch
       for (int stream = 0; stream < STREAMS; stream++) begin
         hold[stream] = (chance(percent_hold) != 0) && !start_after_reset;
+        last_hold[stream] = (chance(percent_last_hold) != 0) && !start_after_reset;
       end
       epoch = {$urandom(), $urandom()};
 
@@ -588,7 +610,11 @@ module tb_szp_framer;
           model[stream].reset();
           expected[stream].delete();
         end else begin
-          ready = model[stream].ready(cycle, hold[stream], s_tlast[stream]);
+          ready = model[stream].ready(cycle, hold[stream], last_hold[stream], s_tlast[stream]);
+          if (s_tvalid[stream] && !ready && !hold[stream]
+              && model[stream].ready(cycle, 1'b0, 1'b0, s_tlast[stream])) begin
+            last_holds[stream]++;
+          end
         end
         if (s_tready[stream] !== ready) begin
           $display("ERROR stream %0d cycle %0d: tready %b, model %b", stream, cycle,
@@ -640,7 +666,12 @@ module tb_szp_framer;
 
     // Summarize
     for (int stream = 0; stream < STREAMS; stream++) begin
-      $display("stream %0d: %0d records framed", stream, model[stream].outputs);
+      $display("stream %0d: %0d records framed, %0d beats held for a waiting command", stream,
+               model[stream].outputs, last_holds[stream]);
+      if (percent_last_hold != 0 && stream != REFERENCE && last_holds[stream] == 0) begin
+        $display("ERROR stream %0d: no beat was held for a waiting command", stream);
+        errors++;
+      end
       foreach (model[stream].reasons[reason]) begin
         $display("  reason %0d: %0d", reason, model[stream].reasons[reason]);
       end

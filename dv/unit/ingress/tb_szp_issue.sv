@@ -11,6 +11,8 @@ module tb_szp_issue;
   int    percent_record;
   int    percent_readback;
   int    percent_cancel;
+  int    percent_ahead;
+  int    percent_command;
   int    percent_reset;
   int    records_wanted;
   int    errors           [BENCHES];
@@ -20,6 +22,11 @@ module tb_szp_issue;
   int    readbacks        [BENCHES];
   int    cancels          [BENCHES];
   int    first_cycle      [BENCHES];
+  int    readback_holds   [BENCHES];
+  int    command_holds    [BENCHES];
+  int    readbacks_first  [BENCHES];
+  int    longest_readback [BENCHES];
+  int    longest_command  [BENCHES];
   bit    done             [BENCHES];
   int    failures;
   int    resets;
@@ -37,6 +44,8 @@ module tb_szp_issue;
       .percent_record  (percent_record),
       .percent_readback(percent_readback),
       .percent_cancel  (percent_cancel),
+      .percent_ahead   (percent_ahead),
+      .percent_command (percent_command),
       .records_wanted  (records_wanted),
       .errors          (errors[0]),
       .records         (records[0]),
@@ -45,6 +54,11 @@ module tb_szp_issue;
       .readbacks       (readbacks[0]),
       .cancels         (cancels[0]),
       .first_cycle     (first_cycle[0]),
+      .readback_holds  (readback_holds[0]),
+      .command_holds   (command_holds[0]),
+      .readbacks_first (readbacks_first[0]),
+      .longest_readback(longest_readback[0]),
+      .longest_command (longest_command[0]),
       .done            (done[0])
   );
 
@@ -56,6 +70,8 @@ module tb_szp_issue;
       .percent_record  (percent_record),
       .percent_readback(percent_readback),
       .percent_cancel  (percent_cancel),
+      .percent_ahead   (percent_ahead),
+      .percent_command (percent_command),
       .records_wanted  (records_wanted),
       .errors          (errors[1]),
       .records         (records[1]),
@@ -64,6 +80,11 @@ module tb_szp_issue;
       .readbacks       (readbacks[1]),
       .cancels         (cancels[1]),
       .first_cycle     (first_cycle[1]),
+      .readback_holds  (readback_holds[1]),
+      .command_holds   (command_holds[1]),
+      .readbacks_first (readbacks_first[1]),
+      .longest_readback(longest_readback[1]),
+      .longest_command (longest_command[1]),
       .done            (done[1])
   );
 
@@ -75,6 +96,8 @@ module tb_szp_issue;
       .percent_record  (percent_record),
       .percent_readback(percent_readback),
       .percent_cancel  (percent_cancel),
+      .percent_ahead   (percent_ahead),
+      .percent_command (percent_command),
       .records_wanted  (records_wanted),
       .errors          (errors[2]),
       .records         (records[2]),
@@ -83,6 +106,11 @@ module tb_szp_issue;
       .readbacks       (readbacks[2]),
       .cancels         (cancels[2]),
       .first_cycle     (first_cycle[2]),
+      .readback_holds  (readback_holds[2]),
+      .command_holds   (command_holds[2]),
+      .readbacks_first (readbacks_first[2]),
+      .longest_readback(longest_readback[2]),
+      .longest_command (longest_command[2]),
       .done            (done[2])
   );
 
@@ -91,6 +119,8 @@ module tb_szp_issue;
     percent_record = 40;
     percent_readback = 0;
     percent_cancel = 0;
+    percent_ahead = 20;
+    percent_command = 0;
     percent_reset = 0;
     records_wanted = 20_000;
     case (test_name)
@@ -104,6 +134,14 @@ module tb_szp_issue;
         percent_readback = 30;
         percent_cancel = 20;
         percent_reset = 1;
+      end
+      "issue_last_beat_hold": begin
+        percent_readback = 60;
+        percent_cancel = 90;
+        percent_record = 30;
+        percent_ahead = 97;
+        percent_command = 50;
+        records_wanted = 5_000;
       end
       "issue_gate_cancel": begin
         percent_readback = 30;
@@ -140,6 +178,14 @@ module tb_szp_issue;
       $display("bench %0d: %0d records, %0d waited for their slot, %0d shared slots, %0d readbacks",
                bench, records[bench], waited[bench], shared_slots[bench], readbacks[bench]);
       $display("bench %0d: %0d gate cancels placed in free slots", bench, cancels[bench]);
+      if (percent_command != 0) begin
+        $display("bench %0d: %0d readbacks and %0d instrument commands raised the hold", bench,
+                 readback_holds[bench], command_holds[bench]);
+        $display("bench %0d: %0d held readbacks went ahead of a gate cancel", bench,
+                 readbacks_first[bench]);
+        $display("bench %0d: longest wait %0d cycles for a readback, %0d for a command", bench,
+                 longest_readback[bench], longest_command[bench]);
+      end
       $display("bench %0d: %0d records or readbacks in the first cycle after reset", bench,
                first_cycle[bench]);
       failures += errors[bench];
@@ -150,7 +196,9 @@ module tb_szp_issue;
       if (shared_slots[bench] == 0 || (bench != 0 && waited[bench] == 0) ||
           (percent_readback != 0 && readbacks[bench] == 0) ||
           (percent_cancel != 0 && cancels[bench] == 0) ||
-          (percent_reset != 0 && first_cycle[bench] == 0)) begin
+          (percent_reset != 0 && first_cycle[bench] == 0) ||
+          (percent_command != 0 && (readback_holds[bench] == 0 || command_holds[bench] == 0
+          || readbacks_first[bench] == 0))) begin
         $display("ERROR bench %0d did not reach its cases", bench);
         failures++;
       end

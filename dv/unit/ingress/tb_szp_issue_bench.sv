@@ -10,6 +10,8 @@ module tb_szp_issue_bench
     input  int   percent_record,
     input  int   percent_readback,
     input  int   percent_cancel,
+    input  int   percent_ahead,
+    input  int   percent_command,
     input  int   records_wanted,
     output int   errors,
     output int   records,
@@ -18,6 +20,11 @@ module tb_szp_issue_bench
     output int   readbacks,
     output int   cancels,
     output int   first_cycle,
+    output int   readback_holds,
+    output int   command_holds,
+    output int   readbacks_first,
+    output int   longest_readback,
+    output int   longest_command,
     output bit   done
 );
 
@@ -36,6 +43,7 @@ module tb_szp_issue_bench
   logic    [LANES-1:0][NUM_SESSIONS-1:0][ STAMP_W-1:0] in_launch;
   logic    [LANES-1:0][NUM_SESSIONS-1:0][ EPOCH_W-1:0] in_epoch;
   logic    [LANES-1:0][NUM_SESSIONS-1:0]               in_ahead;
+  logic    [LANES-1:0][NUM_SESSIONS-1:0]               out_hold;
 
   szp_rec_if ord_rec[NUM_SESSIONS] (.clk(clk));
   szp_rec_if exe_rec[NUM_SESSIONS] (.clk(clk));
@@ -56,6 +64,8 @@ module tb_szp_issue_bench
     assign exe_rec[session].launch = in_launch[1][session];
     assign exe_rec[session].epoch  = in_epoch[1][session];
     assign exe_rec[session].ahead  = in_ahead[1][session];
+    assign out_hold[0][session]    = ord_rec[session].last_beat_hold;
+    assign out_hold[1][session]    = exe_rec[session].last_beat_hold;
   end
 
   szp_issue #(
@@ -74,7 +84,21 @@ module tb_szp_issue_bench
   int    next_allowed[LANES][NUM_SESSIONS];
   int    cycle;
   bit    taken;
+  bit    cancel_taken[NUM_SESSIONS];
   bit    next_shown_free;
+
+  // Waits of the readback and of the instrument command, in cycles, and the hold they raise
+  int    readback_run;
+  int    readback_age;
+  int    command_run;
+  int    command_pause;
+  bit    command_granted;
+  bit    command_taken;
+  bit    readback_hold;
+  bit    hold;
+  bit    hold_before;
+
+  localparam int HOLD_WAIT = 32;
 
   function automatic int chance(int percent);
     return ($urandom_range(99) < percent) ? 1 : 0;
@@ -99,20 +123,38 @@ module tb_szp_issue_bench
     in_valid = '0;
     in_ahead = '0;
     next_shown_free = 0;
+    readback_holds = 0;
+    command_holds = 0;
+    readbacks_first = 0;
+    longest_readback = 0;
+    longest_command = 0;
+    readback_run = 0;
+    readback_age = 0;
+    command_run = 0;
+    command_pause = 0;
+    command_granted = 0;
+    command_taken = 0;
+    readback_hold = 0;
+    hold = 0;
+    hold_before = 0;
+    slot.command_waiting = 1'b0;
     readback.req_valid = 1'b0;
     readback.req_table = '0;
     readback.req_index = '0;
     readback.req_key = '0;
     foreach (next_allowed[lane, session]) next_allowed[lane][session] = 0;
+    foreach (cancel_taken[session]) cancel_taken[session] = 0;
 
     forever begin
       @(negedge clk);
 
-      // Drive framer outputs, at most one record per lane every 6 cycles
+      // Drive framer outputs, at most one record per lane every 6 cycles. A framer completes
+      // no record in a cycle of the last-beat hold, so none comes out in the next one.
       for (int lane = 0; lane < LANES; lane++) begin
         for (int session = 0; session < NUM_SESSIONS; session++) begin
           in_valid[lane][session] = 1'b0;
-          if (!rst && records < records_wanted && cycle >= next_allowed[lane][session] && chance(
+          if (!rst && !hold_before && records < records_wanted
+              && cycle >= next_allowed[lane][session] && chance(
                   percent_record
               ) != 0) begin
             in_valid[lane][session] = 1'b1;
@@ -131,7 +173,8 @@ module tb_szp_issue_bench
       // Show records at their last beat, which may come or not, when readbacks run
       for (int lane = 0; lane < LANES; lane++) begin
         for (int session = 0; session < NUM_SESSIONS; session++) begin
-          in_ahead[lane][session] = !rst && percent_readback != 0 && chance(20) != 0;
+          in_ahead[lane][session] = !rst && (percent_readback != 0 || percent_command != 0)
+              && chance(percent_ahead) != 0;
         end
       end
 
@@ -147,13 +190,25 @@ module tb_szp_issue_bench
 
       // Offer gate cancels, each held until the issue takes it
       for (int session = 0; session < NUM_SESSIONS; session++) begin
-        if (rst) gate_cancel.offer_valid[session] = 1'b0;
+        if (rst || cancel_taken[session]) gate_cancel.offer_valid[session] = 1'b0;
+        cancel_taken[session] = 0;
         if (!gate_cancel.offer_valid[session] && !rst && chance(percent_cancel) != 0) begin
           gate_cancel.offer_valid[session] = 1'b1;
           gate_cancel.offer_handle[session] = HANDLE_W'($urandom());
           gate_cancel.offer_generation[session] = GEN_W'($urandom());
           gate_cancel.offer_account[session] = ACCOUNT_FIELD_W'($urandom());
         end
+      end
+
+      // Start an instrument command, which pauses for up to 4 cycles before it asks for the port
+      if (rst || command_taken) begin
+        slot.command_waiting = 1'b0;
+        command_pause = 0;
+        command_granted = 0;
+        command_taken = 0;
+      end else if (!slot.command_waiting && chance(percent_command) != 0) begin
+        slot.command_waiting = 1'b1;
+        command_pause = $urandom_range(4, 1);
       end
 
       #1;
@@ -163,7 +218,22 @@ module tb_szp_issue_bench
         foreach (next_allowed[lane, session]) next_allowed[lane][session] = 0;
         cycle = 0;
         next_shown_free = 0;
+        readback_run = 0;
+        readback_age = 0;
+        command_run = 0;
+        readback_hold = 0;
+        hold = 0;
+        hold_before = 0;
         continue;
+      end
+
+      // Check the hold sent to every framer
+      for (int session = 0; session < NUM_SESSIONS; session++) begin
+        if (out_hold[0][session] !== hold || out_hold[1][session] !== hold) begin
+          $display("ERROR N=%0d cycle %0d: last-beat hold of session %0d is %b%b, model %b",
+                   NUM_SESSIONS, cycle, session, out_hold[0][session], out_hold[1][session], hold);
+          errors++;
+        end
       end
 
       // Place each new record in the model's slot
@@ -194,9 +264,12 @@ module tb_szp_issue_bench
         automatic bit ord_expected = expected[0].exists(cycle);
         automatic bit exe_expected = expected[1].exists(cycle);
         automatic int slot_session = cycle % NUM_SESSIONS;
-        automatic bit cancel_expected = !ord_expected && gate_cancel.offer_valid[slot_session];
-        automatic bit rb_expected = readback.req_valid && !ord_expected && !cancel_expected
+        automatic bit order_looks = ord_expected && expected[0][cycle].reason == REASON_NONE;
+        automatic bit rb_can_take = readback.req_valid && !ord_expected
             && (readback.req_table != readback.TABLE_POSITION_LEDGER || next_shown_free);
+        automatic bit cancel_expected = !ord_expected && gate_cancel.offer_valid[slot_session]
+            && !(readback_hold && rb_can_take);
+        automatic bit rb_expected = rb_can_take && !cancel_expected;
         automatic logic [NUM_SESSIONS-1:0] take_expected = '0;
         if (cancel_expected) take_expected[slot_session] = 1'b1;
         if (slot.session != SESSION_W'(cycle % NUM_SESSIONS)) begin
@@ -246,7 +319,7 @@ module tb_szp_issue_bench
             $display("ERROR N=%0d cycle %0d: gate cancel fields differ", NUM_SESSIONS, cycle);
             errors++;
           end
-          gate_cancel.offer_valid[slot_session] = 1'b0;
+          cancel_taken[slot_session] = 1;
           cancels++;
         end
         if (ord_expected && exe_expected) shared_slots++;
@@ -257,8 +330,20 @@ module tb_szp_issue_bench
             errors++;
           end
           if (cycle == 0) first_cycle++;
+          if (readback_hold && gate_cancel.offer_valid[slot_session]) readbacks_first++;
           readbacks++;
           taken = 1;
+        end
+
+        // Let the instrument command take the port granted by the preview of the cycle before
+        if (slot.command_waiting && command_pause == 0 && command_granted && !order_looks) begin
+          if (command_run + 1 > longest_command) longest_command = command_run + 1;
+          if (command_run + 1 > HOLD_WAIT + NUM_SESSIONS + 1) begin
+            $display("ERROR N=%0d cycle %0d: instrument command took its port after %0d cycles",
+                     NUM_SESSIONS, cycle, command_run + 1);
+            errors++;
+          end
+          command_taken = 1;
         end
       end
 
@@ -266,11 +351,50 @@ module tb_szp_issue_bench
         done = 1;
       end
 
-      // Find whether the next slot is shown free of orders, which a positions readback needs
+      // Check the preview, which leaves out a record at its last beat under the hold
       begin
         automatic int next_session = (cycle + 1) % NUM_SESSIONS;
-        next_shown_free = !in_ahead[0][next_session] && !expected[0].exists(cycle + 1);
+        automatic bit ahead_expected[LANES];
+        for (int lane = 0; lane < LANES; lane++) begin
+          ahead_expected[lane] = expected[lane].exists(cycle + 1)
+              ? expected[lane][cycle + 1].reason == REASON_NONE
+              : in_ahead[lane][next_session] && !hold;
+        end
+        if (slot.ahead_ord_valid !== ahead_expected[0]
+            || slot.ahead_exe_valid !== ahead_expected[1]) begin
+          $display("ERROR N=%0d cycle %0d: preview %b%b, model %b%b", NUM_SESSIONS, cycle,
+                   slot.ahead_ord_valid, slot.ahead_exe_valid, ahead_expected[0],
+                   ahead_expected[1]);
+          errors++;
+        end
+        next_shown_free = !(in_ahead[0][next_session] && !hold) && !expected[0].exists(cycle + 1);
+        command_granted = slot.command_waiting && command_pause == 0 && !slot.ahead_ord_valid;
       end
+
+      // Count the waits and find the hold of the next cycle
+      if (readback.req_valid && !taken) begin
+        readback_run++;
+      end else begin
+        readback_run = 0;
+      end
+      if (readback.req_valid) readback_age++;
+      if (taken) begin
+        if (readback_age > longest_readback) longest_readback = readback_age;
+        if (readback_age > HOLD_WAIT + NUM_SESSIONS + 1) begin
+          $display("ERROR N=%0d cycle %0d: readback took its slot after %0d cycles",
+                   NUM_SESSIONS, cycle, readback_age);
+          errors++;
+        end
+        readback_age = 0;
+      end
+      if (slot.command_waiting) command_run++;
+      else command_run = 0;
+      if (command_pause > 0) command_pause--;
+      hold_before = hold;
+      readback_hold = readback_run >= HOLD_WAIT;
+      hold = readback_hold || slot.command_waiting && command_run >= HOLD_WAIT;
+      if (readback_run == HOLD_WAIT) readback_holds++;
+      if (slot.command_waiting && command_run == HOLD_WAIT) command_holds++;
       cycle++;
     end
   end
