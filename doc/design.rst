@@ -658,7 +658,8 @@ A framer that has taken five beats of a record raises ``ahead`` on
 ``szp_rec_if``, and the record's keys, which lie in those five beats, are
 shown for the next slot. The last beat may not come in time, so a valid bit of
 the preview can be set for a slot that stays empty, and the read is then
-wasted. The positions table reads the readback's pair whenever
+wasted. While the last-beat hold is up, ``szp_issue`` leaves these records out
+of the preview (see `Commands behind a held last beat`_). The positions table reads the readback's pair whenever
 ``ahead_rb_valid`` is set and ``READ_TABLE`` selects the account-instrument
 ledger, because a readback request can appear in the slot itself.
 
@@ -718,10 +719,91 @@ cycle before, because in any other slot the port of its lane went to an order.
 Without that rule it could take a slot for which the preview showed an order
 that the framer did not complete in time, and the positions table would read
 that order's rows and could report the pair absent. Readbacks of the other tables
-take any slot without an order. A positions readback therefore waits while
-every slot of the sessions shows an order, for example while the only session
-holds a record at its last beat. ``szp_issue_chk`` asserts both placement
+take any slot without an order. ``szp_issue_chk`` asserts both placement
 rules.
+
+Commands behind a held last beat
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A client can hold the last beat of a record for as long as it likes. While
+every session has a record at its last beat, the preview shows an order in
+every slot, so a positions readback finds no free slot and an instrument
+command never gets the order lane's port. To bound the wait, ``szp_issue``
+counts the cycles that each command has waited and, after 32 of them, holds
+the last beats of every order and execution framer until the command has taken
+its slot or port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Driven by
+     - Meaning
+   * - ``command_waiting`` (``szp_slot_if``)
+     - ``szp_lookup``
+     - The instrument command is in ``CMD_PAUSE`` or ``CMD_LOOKUP``
+   * - ``last_beat_hold`` (``szp_rec_if``)
+     - ``szp_issue``, from a register
+     - The framer keeps ``tready`` low on a beat that would complete a record
+
+A readback waits in every cycle in which ``req_valid`` is set and
+``req_ready`` is not, starting in the cycle after its ``READ_CMD`` write is
+accepted (W). An instrument command waits while ``command_waiting`` is set,
+starting at W+2. The hold register is set in the cycle after the 32nd cycle of
+a wait, that is at W+33 for a readback and at W+34 for an instrument command,
+and it is cleared in the cycle after the readback takes its slot or the command
+leaves ``CMD_LOOKUP``. The hold leaves its register in ``szp_issue`` and passes
+only the framer's own ``tready`` gating, so no path crosses two units. The
+reference framer is never held.
+
+A framer under the hold still takes every beat that does not complete a
+record, and it cannot take a last beat in that cycle. ``szp_issue`` therefore
+masks the framers' ``ahead`` with the same register when it forms the preview.
+Records that completed before the hold are still shown and issued, and each
+reaches its slot within one round of the sessions. After that round the
+preview shows the next slot free, and the command takes that slot or port in
+the following cycle. A held readback also takes a slot ahead of a gate cancel,
+so a kill sweep cannot keep it waiting. An instrument command needs no such
+priority, because gate cancels do not look up.
+
+With ``NUM_SESSIONS`` = N, a held readback takes its slot at W+33+N at the
+latest, and a held instrument command takes its port at W+34+N at the latest.
+A readback's response clears busy in ``READ_STATUS`` at most 14 cycles after
+its slot, and an instrument command clears busy in ``INSTR_STATUS`` 4 cycles
+after it takes its port. From the acceptance of the command write to busy
+clearing, a readback therefore takes at most 47+N cycles and an instrument
+command at most 38+N cycles, whatever the clients, the venue and a kill sweep
+do.
+
+The worst cases below were measured with every session holding the last beat
+of an order record and of an execution report, the command written 0 to 40
+cycles into the hold, with and without a global kill sweep started at the
+command write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Small build (cycles)
+     - Large build (cycles)
+   * - Positions readback
+     - 48
+     - 48
+   * - Account ledger, counters, counters with clear
+     - 15
+     - 15
+   * - Order state
+     - 13
+     - 13
+   * - Instrument find, insert, delete
+     - 39
+     - 39
+
+``szp_issue_chk`` asserts the threshold of 32 cycles and that a held command
+takes its slot or port within one round of the sessions, and
+``szp_framer_chk`` asserts that no record completes under the hold. The hold
+happens only after a command has waited 32 cycles, which client traffic without
+pauses before the last beat never causes, so it costs no throughput.
 
 COID deletes
 ~~~~~~~~~~~~
@@ -1579,7 +1661,8 @@ counting a refusal already in the cycle in which it is pushed, the session's
 their way to L+1 when ``tready`` drops.
 
 The slot issue places the head of a session's match buffer in that session's
-slot when no client order uses it, ahead of any readback. Client records have
+slot when no client order uses it, ahead of any readback that does not hold
+the last beats (see `Commands behind a held last beat`_). Client records have
 their ``flags`` cleared there, because flag bit 0 marks a gate cancel in the
 pipeline. Each session may have four gate cancels between the slot and
 ``m_ord``. A credit returns when the decision drops a gate cancel at L or when
