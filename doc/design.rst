@@ -797,7 +797,7 @@ command write.
      - 13
    * - Instrument find, insert, delete
      - 39
-     - 39
+     - 41
 
 ``szp_issue_chk`` asserts the threshold of 32 cycles and that a held command
 takes its slot or port within one round of the sessions, and
