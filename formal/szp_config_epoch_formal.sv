@@ -189,6 +189,9 @@ module szp_config_epoch_formal
       .slot(slot)
   );
 
+  // Tie off the instrument engine, which this harness leaves out
+  assign slot.command_waiting = 1'b0;
+
   // Start in reset, and reset only there
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
