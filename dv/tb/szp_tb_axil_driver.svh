@@ -8,6 +8,7 @@ class szp_tb_axil_driver;
   logic [1:0] expected_response;
   logic [3:0] strobe;
   szp_model_registers registers;
+  szp_tb_command_monitor commands;
 
   function new(virtual szp_tb_axil_if.master vif);
     this.vif = vif;
@@ -36,6 +37,7 @@ class szp_tb_axil_driver;
   task write(logic [15:0] address, logic [31:0] data, output longint data_cycle);
     bit address_done = 0;
     bit data_done = 0;
+    longint accepted = -1;
     acquire();
     aborted = 0;
     data_cycle = -1;
@@ -53,6 +55,7 @@ class szp_tb_axil_driver;
       end
       if (!address_done && vif.awready) begin
         address_done = 1;
+        accepted = vif.cycle;
         vif.awvalid <= 0;
       end
       if (!data_done && vif.wready) begin
@@ -70,6 +73,8 @@ class szp_tb_axil_driver;
       if (vif.bvalid) break;
     end
     last_response = vif.bresp;
+    if (vif.bresp === 2'b00 && commands != null)
+      commands.written(address, data_cycle > accepted ? data_cycle : accepted);
     if (vif.bresp !== expected_response) begin
       szp_tb_log::error(
           $sformatf(
@@ -80,9 +85,25 @@ class szp_tb_axil_driver;
   endtask
 
   task read(logic [15:0] address, output logic [31:0] data);
+    longint deadline;
+    longint accepted;
     acquire();
     aborted = 0;
     data = '0;
+
+    // Hold a status poll back to its command's bound when the next poll would land past it
+    deadline = commands == null ? -1 : commands.poll_deadline(address);
+    if (deadline >= 0) begin
+      while (vif.cycle + 1 < deadline &&
+             vif.cycle + 1 + szp_tb_command_monitor::POLL_ALIGN > deadline) begin
+        @(posedge vif.clk);
+        if (vif.rst) begin
+          abort();
+          return;
+        end
+      end
+    end
+
     vif.arvalid <= 1;
     vif.araddr  <= address;
     vif.rready  <= 1;
@@ -93,6 +114,7 @@ class szp_tb_axil_driver;
         return;
       end
     end while (!vif.arready);
+    accepted = vif.cycle;
     vif.arvalid <= 0;
     while (!vif.rvalid) begin
       @(posedge vif.clk);
@@ -104,6 +126,7 @@ class szp_tb_axil_driver;
     end
     data = vif.rdata;
     last_response = vif.rresp;
+    if (vif.rresp === 2'b00 && commands != null) commands.polled(address, accepted, data[0]);
     if (vif.rresp !== expected_response) begin
       szp_tb_log::error(
           $sformatf(

@@ -18,6 +18,7 @@ class szp_tb_env;
   szp_tb_output_monitor forward_sinks[MAX_SESSIONS];
   szp_tb_output_monitor reject_sinks[MAX_SESSIONS];
   szp_tb_axil_driver axil;
+  szp_tb_command_monitor commands;
   szp_gate_model model;
   szp_tb_scoreboard board;
   szp_tb_client clients[MAX_SESSIONS];
@@ -67,6 +68,7 @@ class szp_tb_env;
     this.misc = misc;
     model = new(num_sessions, num_accounts, num_instruments, num_handles);
     board = new(model, num_sessions);
+    commands = new();
     watchdog_limit = 20000;
     max_cycles = 50_000_000;
     progress_period = 100000;
@@ -85,6 +87,8 @@ class szp_tb_env;
     exec_drivers[session] = new($sformatf("s_exe[%0d]", session), exec_in);
     order_inputs[session] = new($sformatf("s_ord[%0d]", session), order_in, KIND_ORDER, session);
     exec_inputs[session] = new($sformatf("s_exe[%0d]", session), exec_in, KIND_EXEC, session);
+    order_inputs[session].commands = commands;
+    exec_inputs[session].commands = commands;
     forward_sinks[session] = new($sformatf("m_ord[%0d]", session), forward_out, session, 0);
     reject_sinks[session] = new($sformatf("m_rsp[%0d]", session), reject_out, session, 1);
     clients[session] = new(session, order_drivers[session], model);
@@ -98,6 +102,7 @@ class szp_tb_env;
     reference_input.references = model.references;
     axil = new(axil_if);
     axil.registers = model.registers;
+    axil.commands = commands;
   endfunction
 
   task start();
@@ -129,6 +134,7 @@ class szp_tb_env;
       cycle = misc.cycle;
       check_reset_ports();
       if (misc.rst) begin
+        commands.reset();
         sample_all();
         continue;
       end
@@ -918,6 +924,7 @@ class szp_tb_env;
     board.report_latency();
     board.check_exec_beats();
     board.audit.finish();
+    commands.finish(cycle);
     if (board.pending_orders() != 0) begin
       szp_tb_log::error($sformatf("%0d order records have no decision at the end of the test",
                                   board.pending_orders()));

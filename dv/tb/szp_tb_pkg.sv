@@ -7,6 +7,7 @@ package szp_tb_pkg;
   `include "szp_tb_log.svh"
   `include "szp_tb_packet.svh"
   `include "szp_tb_stream_driver.svh"
+  `include "szp_tb_command_monitor.svh"
   `include "szp_tb_stream_monitor.svh"
   `include "szp_tb_axil_driver.svh"
   `include "szp_tb_scoreboard.svh"

@@ -36,6 +36,9 @@ class szp_tb_input_monitor;
   int hold_longest;
   int late_holds;
 
+  // Readbacks and instrument commands that may hold a beat completing a record
+  szp_tb_command_monitor commands;
+
   // tready of every cycle after initialization, kept when a test asks for it
   bit keep_history;
   bit ready_history[longint];
@@ -133,6 +136,12 @@ class szp_tb_input_monitor;
       return;
     end
     legal = !ready_seen || cycle <= stall_allowed_until || framing;
+
+    // A beat that would complete a record may wait behind an overdue register command
+    if (!legal && commands != null && !discarding &&
+        (vif.tlast || (current != null && current.beats.size() == max_beats - 1))) begin
+      legal = commands.hold_allowed(name, cycle);
+    end
 
     // Keep a stall that only a later record can explain for a check once that record is known
     if (!legal && cycle <= deferred_until) begin
