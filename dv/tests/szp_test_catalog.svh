@@ -287,6 +287,18 @@ class szp_test_catalog;
         szp_test_positions_readback_bubbles test = new(env);
         return test;
       end
+      "kill_after_commits": begin
+        szp_test_kill_after_commits test = new(env);
+        return test;
+      end
+      "commands_held_records": begin
+        szp_test_held_commands test = new(env);
+        return test;
+      end
+      "readback_throughput": begin
+        szp_test_readback_throughput test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -27,5 +27,7 @@ package szp_test_pkg;
   `include "szp_test_sweep.svh"
   `include "szp_test_ahead.svh"
   `include "szp_test_readback.svh"
+  `include "szp_test_kill_commits.svh"
+  `include "szp_test_held_commands.svh"
   `include "szp_test_catalog.svh"
 endpackage
