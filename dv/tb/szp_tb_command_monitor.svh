@@ -65,15 +65,18 @@ class szp_tb_command_monitor;
     longest_high = '{default: 0};
   endfunction
 
+  // The register map ignores address bits 1:0
   static function int command_kind(logic [15:0] address);
-    if (address == REG_READ_CMD) return READBACK;
-    if (address == REG_INSTR_CMD) return INSTRUMENT;
+    logic [15:0] word = {address[15:2], 2'b00};
+    if (word == REG_READ_CMD) return READBACK;
+    if (word == REG_INSTR_CMD) return INSTRUMENT;
     return -1;
   endfunction
 
   static function int status_kind(logic [15:0] address);
-    if (address == REG_READ_STATUS) return READBACK;
-    if (address == REG_INSTR_STATUS) return INSTRUMENT;
+    logic [15:0] word = {address[15:2], 2'b00};
+    if (word == REG_READ_STATUS) return READBACK;
+    if (word == REG_INSTR_STATUS) return INSTRUMENT;
     return -1;
   endfunction
 

@@ -181,7 +181,8 @@ class szp_test_held_commands extends szp_test_readback_late_beat;
 endclass
 
 // Full-rate traffic on every session with readbacks and instrument finds written throughout. A
-// command never waits 32 cycles under such traffic, so no beat may be held.
+// command never waits 32 cycles under such traffic, so no beat may be held. Every read row but a
+// pair's must hit, and every find must find its instrument.
 class szp_test_readback_throughput extends szp_test_throughput;
   int commands_run;
   int misses;
@@ -211,7 +212,7 @@ class szp_test_readback_throughput extends szp_test_throughput;
           hit = int'(status[6:4]) == szp_tb_env::INSTR_OK && int'(status[31:16]) == index;
         end
       endcase
-      if (!hit && pick inside {0, 3, 4}) begin
+      if (!hit && pick != 1) begin
         misses++;
         szp_tb_log::error($sformatf("%s of account %0d, instrument index %0d missed",
                                     pick == 4 ? "find" : "readback", account, index));
