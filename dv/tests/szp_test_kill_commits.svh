@@ -40,9 +40,10 @@ class szp_test_kill_after_commits extends szp_test_kill_base;
     bit hit;
     logic [LIMIT_ENTRY_W-1:0] data;
     longint last;
-    string what = $sformatf("%s kill, account %0d on session %0d, %s", kind_name(kind), account,
-                            session, disable_second ? "disabled by the second commit" :
-                                                      "enabled by both commits");
+    string what = $sformatf("%s kill, account %0d on session %0d", kind_name(kind), account,
+                            session);
+    if (disable_second) what = {what, ", disabled by the second commit"};
+    else what = {what, ", enabled by both commits"};
     step(what);
 
     // Stage and commit twice, with the order after or between the commits
