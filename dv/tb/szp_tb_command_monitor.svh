@@ -1,7 +1,5 @@
 // Readback and instrument command monitor
 
-typedef class szp_tb_input_monitor;
-
 // One READ_CMD or INSTR_CMD write answered OKAY, and what the polls of its status showed. The
 // command ends in the first cycle in which its status reads not busy, which lies after last_busy
 // and no later than first_clear.
