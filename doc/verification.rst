@@ -1211,6 +1211,23 @@ Testbench
   cases from outcomes, and the cycle at which an instrument command takes
   effect is not seen at the ports.
 
+Ledger sums
+~~~~~~~~~~~
+
+* The exposure unit forms the net and gross compares in 104 bits. An open
+  notional AB or AS of 2^102 or more can wrap them, and an order can then
+  pass a net or gross limit that it breaches. Only risk-reducing orders
+  accepted while NET lies beyond about -2^102 (for buys) or 2^102 (for sells)
+  can build such an open notional, which takes over 100 orders of the
+  largest notional against a position of at least 2^39 units.
+* A G within 2^96 of its end fails ``GROSS_LIMIT`` even when the reports one
+  ahead and in the order's own slot free entries that bring it below the
+  limit, because the order lane cannot tell that case from a G that reaches
+  its end. The order is refused where the specification accepts it.
+* P reaches an end of its range only after 2^31 fills, so no top-level test
+  takes it there. The exposure unit tests start from a ledger row near an end
+  (``exposure_saturate``), and the reference model keeps the rule.
+
 Specification and design choices
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1235,11 +1252,6 @@ Specification and design choices
   into the execution lane would double the outcome at every stage. A venue
   learns the handle from the forwarded order at T+20, so it cannot answer
   that fast. ``handle_next_slot`` checks both sides of the boundary.
-* A positions readback takes only a slot that the preview of the next slot
-  shows free of orders, and an instrument find waits the same way, so a
-  client that holds the last beat of a record delays them for as long as it
-  holds it. The specification gives no bound on readback latency. The longest
-  find seen was 208 cycles behind a 200-cycle hold.
 * ``config_busy`` is the OR in ``u_config`` of the units' registered
   initialization flags, and it reaches every framer's ``s_tready`` in the same
   cycle, so that path crosses two unit boundaries. It has not been registered
