@@ -461,7 +461,12 @@ module tb_order #(
       endcase
       kind = $urandom_range(19);
       if (pick < 20 && kind > 7 && kind < 12) kind = 12 + $urandom_range(7);
-      if ($urandom_range(99) < churn_percent) kind = 8;
+      if ($urandom_range(99) < churn_percent) begin
+        kind = 8;
+
+        // Keep a churned cancel on its order's side, so that it frees the handle
+        r.side = o.sell ? SIDE_SELL : SIDE_BUY;
+      end
       case (kind)
         0, 1, 2, 3, 4, 5, 6, 7: begin
           r.msg_type = ($urandom_range(1) == 1) ? EXEC_FILL : EXEC_PARTIAL_FILL;
