@@ -311,7 +311,9 @@ A reference price record is two beats with ``tlast`` on the second. Beat 0
 holds ``msg_type`` 0x30 in byte 0, the flags in byte 1 and the instrument index
 in bytes 4 to 7. Beat 1 holds the signed price. Flag bit 0 clears the
 instrument's reference price instead of setting it. The instrument index is the
-one that software gave the instrument when it inserted it.
+one that software gave the instrument when it inserted it. A reference price
+belongs to its index and stays when the instrument is deleted and another is
+inserted at that index, so clear it when you reuse an index.
 
 Audit record
 ~~~~~~~~~~~~
@@ -467,8 +469,9 @@ The command then takes its slot or port within a few cycles, and the hold ends
 as soon as it has. A record that has already completed is never delayed by
 this hold. A beat is held for this reason only while a readback or instrument
 command is in flight whose command write was accepted at least 32 cycles
-earlier, and clients that send their records without a pause before the last
-beat never cause the hold.
+earlier. Clients that send their records without a pause before the last
+beat meet this hold only after the gate has held a last beat back for one of
+the other reasons in `Flow control`_.
 
 Reference records are checked for length, ``tkeep`` and type only, and a
 reference record that completes is subject to the same spacing rule.
@@ -743,8 +746,8 @@ For every account the gate keeps its open buy notional AB and open sell
 notional AS (the sums of R over its live buy and sell orders), its net notional
 NET (the signed sum of \|x\| *f* over its fills, positive for buys) and its
 gross position G (the sum over its account-instrument entries of the absolute
-value of each entry's net notional, while neither G nor any of these is at an
-end of its range). For every account-instrument pair with an entry, the gate
+value of each entry's net notional as kept, an entry at an end counting with
+that end, while G itself is not at its end). For every account-instrument pair with an entry, the gate
 keeps the position P (signed sum of fill quantities, positive for buys), the
 open buy quantity OB and open sell quantity OS (sums of Q) and the entry's net
 notional.
@@ -1587,8 +1590,9 @@ cycle after it takes a slot up to the cycle before its first beat on
 ``m_ord``, or up to its L when it is dropped there. The gate cancel at the head of
 a session's offer (the queue of gate cancels after refused cancels first, then
 the match buffer, see `Order and timing`_) takes the first slot of its session
-in which no order record is present, the audit hold is low and a credit is
-free. Its L is 10 cycles after that slot.
+in which no order record is present, the audit hold is low, a credit is free
+and no readback under the last-beat hold of `Record framing`_ takes the slot.
+Its L is 10 cycles after that slot.
 
 Status and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1205,6 +1205,15 @@ Testbench
   ``reference_hold_large`` only. With one session the reference table is read
   at most one cycle in six, so every update is written before the next can
   complete, and a planted hold level of 3 passes ``reference_stalls``.
+* A beat held by the last-beat hold is accepted from 32 cycles after the
+  command's write until the poll that first shows the command ended. The hold
+  rises at the 33rd cycle at the earliest and ends when the command takes its
+  slot, which the ports do not show, so a hold that stayed up a few cycles too
+  long would pass.
+* The rule that gives the L of a gate cancel dropped at L does not yet skip
+  a slot that a readback takes under the last-beat hold, so a test in which
+  both meet would report a stall that the specification allows. No test makes
+  them meet.
 * In ``read_ahead`` the model accepts ``CAPACITY_COID`` for nearly every
   reused COID, because four or more orders end within 256 cycles, so a design
   that refused some of them that way would pass. The test counts its aimed
