@@ -311,6 +311,10 @@ class szp_test_catalog;
         szp_test_held_commands test = new(env);
         return test;
       end
+      "entry_end_freed": begin
+        szp_test_entry_end_freed test = new(env);
+        return test;
+      end
       "readback_throughput": begin
         szp_test_readback_throughput test = new(env);
         return test;
