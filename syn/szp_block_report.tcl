@@ -123,5 +123,21 @@ proc block_report {delay out check} {
     puts $report "between_wns [worst_slack $delay -through $unit_outputs -to $endpoints]"
     puts $report "between_failing [count_failing $delay -through $unit_outputs -to $endpoints]"
   }
+
+  # Report hold at the block ports
+  # The minimum port delays of the SDC are the only hold budget of a port, so
+  # the paths from the inputs and to the outputs get figures of their own.
+  if {$delay eq "min"} {
+    set inputs [delete_from_list [all_inputs] [get_ports {clk rst}]]
+    set outputs [all_outputs]
+    foreach {name direction ports} [list input -from $inputs output -to $outputs] {
+      report_checks $direction $ports -path_delay min -group_path_count 400 \
+        -endpoint_path_count 1 -format summary > $out/${name}_hold_summary.txt
+      report_checks $direction $ports -path_delay min -group_path_count 5 \
+        -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 > $out/${name}_hold_paths.txt
+      puts $report "${name}_whs [worst_slack min $direction $ports]"
+      puts $report "${name}_failing [count_failing min $direction $ports]"
+    }
+  }
   close $report
 }
