@@ -577,9 +577,9 @@ Synthesis and layout
 ``make synth`` elaborates each build once in Yosys, writes every top-level
 unit to its own file and synthesizes and times each unit in its own process,
 at full size with the RAM macro view and the ASAP7 slow corner. Each unit is
-timed at 2,560 ps with every port given a quarter of the period, as mapped and
-after OpenROAD's buffering before placement (``buffer_ports`` and
-``repair_design -pre_placement``). It prints cells, macros and area per unit,
+timed at 2,560 ps with every port given a quarter of the period as its
+maximum delay, as mapped and after OpenROAD's buffering before placement
+(``buffer_ports`` and ``repair_design -pre_placement``). It prints cells, macros and area per unit,
 the worst slack and failing endpoints, and the worst slack of each kind of
 macro pin. ``make ram-tables`` lists every table with its depth, width, ports,
 macro and tile count (the RAMs section of the design description).
@@ -589,14 +589,16 @@ kept as a black box under its instance module name (for example
 ``szp_framer__g_session_0_u_order_framer``), and each unit run writes its
 buffered netlist under that name. OpenSTA then reads every buffered unit
 netlist with the glue netlist, links them at ``szp_gate`` and times the whole
-block against ``syn/szp_gate.sdc``. Setup is checked with the slow-corner cell
-libraries and hold with the fast-corner ones, and the macros have a single
-Liberty view that serves both corners. A path between units is timed from
+block against ``syn/szp_gate.sdc``. The block's ports, like each unit's
+ports in its own run, have the minimum delays of the layout constraints
+(100 ps on inputs, -100 ps on outputs). Setup is checked with the slow-corner
+cell libraries and hold with the fast-corner ones, and the macros have a
+single Liberty view that serves both corners. A path between units is timed from
 register to register through the glue, so the unit runs' port budgets play no
 part in it. The glue is timed as mapped, because buffering runs only inside the
 unit runs, and no wire is modeled anywhere before placement.
 
-The block run reports three sets of paths, each with its worst slack, its
+The block run reports five sets of paths, each with its worst slack, its
 failing endpoints and its worst paths.
 
 .. list-table::
@@ -616,6 +618,12 @@ failing endpoints and its worst paths.
      - paths that leave a unit through an output pin and end at a register
        or macro pin inside a unit
      - setup
+   * - From the input ports
+     - paths that start at a data input of ``szp_gate``
+     - hold
+   * - To the output ports
+     - paths that end at an output of ``szp_gate``
+     - hold
 
 The set between units is selected by its endpoints. A wire from one unit
 straight into another is a single timing arc across both boundary pins, and
@@ -660,7 +668,7 @@ fit, smallest first.
      - Note
    * - ``szp_framer``
      - as instantiated
-     - 2,067
+     - 2,094
      - no table
    * - ``szp_decision``
      - as instantiated
@@ -668,7 +676,7 @@ fit, smallest first.
      - no size parameter
    * - ``szp_issue``
      - one session
-     - 5,579
+     - 5,778
      - the small build's sizes
    * - ``szp_rate``
      - one session, 256 accounts
@@ -721,13 +729,13 @@ The exposure unit has no layout size.
 
 The floorplan is sized at 40 % utilization of the synthesized area. The die
 edge holds about 10 pins per um on M4 and M5, so a unit with many port bits
-for its area needs a larger die. The issue unit (2,128 port bits) runs at 25 %
+for its area needs a larger die. The issue unit (2,348 port bits) runs at 25 %
 and the kill sweep (9,260 port bits) at 9 %. The configuration and audit units
 run at 30 %, because at 40 % detailed placement left 6 cells of the
 configuration unit unplaced and 262 hold buffers of the audit unit after
-clock tree synthesis. A first issue run at 40 % stopped
-in pin placement with 1,912 pin positions for its 2,128 pins. The decision's
-2,825 port bits just fit on its edge at 40 %.
+clock tree synthesis. A first issue run at 40 %, when the unit had 2,128
+pins, stopped in pin placement with 1,912 pin positions. The decision's 2,825
+port bits just fit on its edge at 40 %.
 
 The SDC measures every port delay from the clock at one of the unit's own
 registers (``-reference_pin``), because a neighbouring unit's registers hang on
@@ -754,8 +762,8 @@ count, and it fails the target on any unrouted net, any DRC violation, any
 negative slack or any missing figure. The run time is the sum of the flow's
 stage times, on a machine shared with other jobs (a load of 5 to 30 on 8
 cores). The table gives the runs with ``make pnr UNIT=<module> PNR_CORES=2``,
-with slack in ps and area in um^2. Only the hold slack at BC of the egress
-run was kept.
+with slack in ps and area in um^2. The framer and issue runs are of commit
+28565c8. Only the hold slack at BC of the egress run was kept.
 
 .. list-table::
    :header-rows: 1
@@ -771,15 +779,15 @@ run was kept.
      - Run time
      - Result
    * - ``szp_framer``
-     - 5,378
-     - 570.1
+     - 5,380
+     - 568.2
      - 0
-     - +912.8 / +1,103.4
-     - +96.4 / +21.9
-     - 0 of 5,230
+     - +1,010.8 / +1,152.0
+     - +104.4 / +25.7
+     - 0 of 5,235
      - 0
-     - 47 min
-     - passed, before the slot preview
+     - 23 min
+     - passed
    * - ``szp_decision``
      - 11,985
      - 2,414.3
@@ -791,15 +799,15 @@ run was kept.
      - 120 min
      - passed
    * - ``szp_issue``
-     - 9,624
-     - 1,038.1
+     - 9,305
+     - 1,000.2
      - 0
-     - +622.1 / +904.9
-     - +51.9 / +16.3
-     - 0 of 9,990
+     - +651.1 / +925.9
+     - +34.8 / +14.9
+     - 0 of 9,677
      - 0
-     - 28 min
-     - passed, before the slot preview
+     - 17 min
+     - passed
    * - ``szp_rate``
      - 20,692
      - 4,853.3
@@ -853,15 +861,15 @@ figures.
 The configuration, audit, static and kill sweep runs were made on the RTL of
 this tree's read ahead before the static unit's reference queue moved its
 hold into the reference framer, which changes neither the configuration,
-audit nor kill sweep sources. The framer and issue units were laid out before
-they carried the slot preview.
+audit nor kill sweep sources.
 
-Hold repair placed 2,568 buffers in the framer during clock tree synthesis and
-none after global route, and the routed framer keeps 21.9 ps of its 25 ps
-margin at BC. The decision took 4,006 and 57 hold buffers and keeps 16.9 ps at
-BC, the issue unit 1,978 and 53 and keeps 16.3 ps, and the rate unit 819 and
-none. The runs peaked at 2.0 GB (framer), 3.6 GB (decision), 5.2 GB (issue)
-and 7.6 GB (rate).
+Hold repair placed 2,470 buffers in the framer during clock tree synthesis and
+none after global route, and the routed framer keeps 25.7 ps at BC. The
+decision took 4,006 and 57 hold buffers and keeps 16.9 ps at BC, the issue
+unit 1,480 and 70 and keeps 14.9 ps, and the rate unit 819 and none. The runs
+peaked at 5.9 GB (framer), 3.6 GB (decision), 3.6 GB (issue) and 7.6 GB
+(rate). The framer and issue ran one after the other beside the large
+synthesis and other jobs.
 
 ``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
 Verilog with the platform's cell models, from unknown values through reset,
@@ -903,11 +911,11 @@ step of a unit's layout run is done.
    * - ``szp_framer``
      - passed
      - passed
-     - this tree
+     - commit 28565c8
    * - ``szp_issue``
      - passed
      - passed
-     - this tree
+     - commit 28565c8
    * - ``szp_decision``
      - passed
      - passed
@@ -933,12 +941,15 @@ step of a unit's layout run is done.
 The kill sweep's ``make gate-sim`` ran its layout netlist at 16 accounts and
 1,024 handles, and compared 252,812 of 254,016 output bits over 4,000 cycles
 with no mismatch. Its ``make gate-test`` takes the netlist at the small
-build's sizes. The framer's ``make gate-sim`` compared 2,019,710 of 2,036,160
-output bits with no mismatch. The RTL of the configuration unit changed its
+build's sizes. The framer's ``make gate-sim`` compared 2,019,240 of 2,036,160
+output bits and the issue unit's 4,705,344 of 4,717,440, with no mismatch. The RTL of the configuration unit changed its
 outputs only 3 times in the 4,000 random cycles of ``make gate-sim``, so that
 compare shows little beyond reset. The epoch checker bound to ``szp_gate``
 probes inside ``u_config``, so ``make gate-test UNIT=szp_config`` leaves it
-out of the build.
+out of the build, and ``make gate-test UNIT=szp_framer`` leaves out the
+reference checker, which probes inside the framers. Only the order framer's
+parameters match the framer netlist, so it is the one instance that takes
+the netlist.
 
 Results of this tree
 --------------------
@@ -1155,8 +1166,6 @@ Layout and gate level
 * The order table, execution lane and lookup map to 101,777, 100,595 and
   225,020 cells at 512 handles, over the 60,000 cells that a layout run takes
   on this machine.
-* The framer and issue layouts were made before the slot preview and the
-  reference framer's count. Their gate-level runs are of this tree.
 
 Proofs
 ~~~~~~
