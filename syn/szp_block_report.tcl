@@ -126,12 +126,14 @@ proc block_report {delay out check} {
 
   # Report hold at the block ports
   # The minimum port delays of the SDC are the only hold budget of a port, so
-  # the paths from the inputs and to the outputs get figures of their own.
+  # the paths from the inputs and to the outputs get figures of their own. The
+  # output summary lists every output bit.
   if {$delay eq "min"} {
     set inputs [delete_from_list [all_inputs] [get_ports {clk rst}]]
     set outputs [all_outputs]
+    set rows [list input 400 output [llength $outputs]]
     foreach {name direction ports} [list input -from $inputs output -to $outputs] {
-      report_checks $direction $ports -path_delay min -group_path_count 400 \
+      report_checks $direction $ports -path_delay min -group_path_count [dict get $rows $name] \
         -endpoint_path_count 1 -format summary > $out/${name}_hold_summary.txt
       report_checks $direction $ports -path_delay min -group_path_count 5 \
         -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 > $out/${name}_hold_paths.txt
