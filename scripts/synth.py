@@ -670,11 +670,12 @@ def summarize_block(args, block):
                                    "between_wns", "between_failing"))
         hold = read_block_totals(block / "hold_totals.txt",
                                  ("whs", "failing", "cross_whs", "cross_failing",
-                                  "input_whs", "input_failing", "output_whs", "output_failing"))
+                                  "input_whs", "input_failing", "output_whs", "output_failing",
+                                  "register_whs", "register_failing"))
         views = {name: summary_rows(block / f"{name}.txt")
                  for name in ("setup_summary", "cross_summary", "between_summary",
                               "hold_summary", "cross_hold_summary", "input_hold_summary",
-                              "output_hold_summary")}
+                              "output_hold_summary", "register_hold_summary")}
     except (OSError, ValueError) as error:
         return fail(f"the block reports could not be read: {error}")
     empty = [name for name, rows in views.items() if not rows]
@@ -694,13 +695,16 @@ def summarize_block(args, block):
           f"{hold['input_whs']} ps, {hold['input_failing']} failing endpoints")
     print(f"synth: block hold at the fast corner to the output ports: worst slack "
           f"{hold['output_whs']} ps, {hold['output_failing']} failing endpoints")
+    print(f"synth: block hold at the fast corner from register to register: worst slack "
+          f"{hold['register_whs']} ps, {hold['register_failing']} failing endpoints")
     titles = {"setup_summary": "worst setup paths",
               "cross_summary": "worst setup paths through a unit boundary",
               "between_summary": "worst setup paths from one unit into another",
               "hold_summary": "worst hold paths",
               "cross_hold_summary": "worst hold paths through a unit boundary",
               "input_hold_summary": "worst hold paths from the input ports",
-              "output_hold_summary": "worst hold paths to the output ports"}
+              "output_hold_summary": "worst hold paths to the output ports",
+              "register_hold_summary": "worst hold paths from register to register"}
     for name, title in titles.items():
         print(f"synth: block {title}, bus bits and generate indices folded "
               f"(slack in ps, start, end)")

@@ -140,6 +140,13 @@ proc block_report {delay out check} {
       puts $report "${name}_whs [worst_slack min $direction $ports]"
       puts $report "${name}_failing [count_failing min $direction $ports]"
     }
+
+    # Report hold between registers alone
+    set registers [all_registers]
+    report_checks -from $registers -to $registers -path_delay min -group_path_count 400 \
+      -endpoint_path_count 1 -format summary > $out/register_hold_summary.txt
+    puts $report "register_whs [worst_slack min -from $registers -to $registers]"
+    puts $report "register_failing [count_failing min -from $registers -to $registers]"
   }
   close $report
 }
