@@ -598,7 +598,7 @@ register to register through the glue, so the unit runs' port budgets play no
 part in it. The glue is timed as mapped, because buffering runs only inside the
 unit runs, and no wire is modeled anywhere before placement.
 
-The block run reports five sets of paths, each with its worst slack, its
+The block run reports six sets of paths, each with its worst slack, its
 failing endpoints and its worst paths.
 
 .. list-table::
@@ -623,6 +623,9 @@ failing endpoints and its worst paths.
      - hold
    * - To the output ports
      - paths that end at an output of ``szp_gate``
+     - hold
+   * - Between registers
+     - paths that start and end at a register or macro
      - hold
 
 The set between units is selected by its endpoints. A wire from one unit
@@ -983,19 +986,101 @@ planting three faults in copies of it (an index compare off by one, a table
 write pulse dropped and a hold level of 3), each of which a test or an
 assertion caught.
 
-``make synth-large`` ran on the tree with the reads a cycle ahead of the
-lookup and the order table, before the positions readback's slot choice,
-the reference framer's count and the price magnitude's prefix tree. It
-elaborated the build in about 20 minutes, synthesized the 28 units three at
-a time in about 2 hours and timed the block in OpenSTA in about 20 minutes. The whole block misses by 44.4 ps on 2
-endpoints, both inside ``u_exec`` (``ex`` to ``ex``). Paths from one unit
-into another have +32.2 ps (``u_lookup`` to ``u_exposure``), and hold at the
-fast corner has +9.4 ps. ``make synth-units-small`` ran on the same tree and
-gives -52.1 ps on 3 endpoints inside ``u_exec`` (``ex`` to
-``link.exec_fwd``), +92.3 ps between units and +9.4 ps hold. The execution
-lane synthesized alone with ``make synth-unit-small`` on this tree has
-+67.8 ps and the order table +167.3 ps, so the lane's margin moves by about
-100 ps between runs of the same sources.
+``make synth-large`` ran on commit 123b7f0, the first tree whose block and
+unit constraints have separate minimum and maximum port delays. The static,
+exposure, order table, lookup, framer and issue sources of this tree are
+later than that commit. It elaborated the build in 299 s, synthesized the 28 units three at a
+time and timed the block in OpenSTA (setup 729 s, hold 372 s), about two
+hours in all. The block's reports were then taken again from the same
+netlists with ``make synth-large SYNTH_FLAGS=--block-only`` on this tree's
+scripts, which add the port and register hold sets. Both runs gave the same
+setup and whole-block hold figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set, large build
+     - Worst slack
+     - Failing endpoints
+     - Worst path
+   * - Block setup, slow corner
+     - +100.3 ps
+     - 0
+     - inside ``u_exec`` (``ex`` to ``ex``)
+   * - Setup between units
+     - +239.7 ps
+     - 0
+     - ``u_lookup`` to ``u_exposure``
+   * - Block hold, fast corner
+     - -38.9 ps
+     - 1,600
+     - ``u_audit`` to ``m_aud_tdata``
+   * - Hold from the input ports
+     - +62.2 ps
+     - 0
+     - ``s_ref_tlast`` to ``s_ref_tready``
+   * - Hold to the output ports
+     - -38.9 ps
+     - 1,600
+     - ``u_audit`` to ``m_aud_tdata``
+   * - Hold between registers
+     - +9.4 ps
+     - 0
+     - inside ``u_audit`` and ``u_decision`` (carry RAM write address)
+
+Every failing hold endpoint is an output port. The table gives the worst
+slack of each output that misses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Failing bits
+     - Worst hold slack
+   * - ``m_aud_tdata``
+     - 1,024 of 1,024
+     - -38.9 ps
+   * - ``m_aud_tkeep``
+     - 9 of 64
+     - -11.7 ps
+   * - ``m_aud_tvalid``
+     - 1
+     - -22.0 ps
+   * - ``m_ord_tdata``
+     - 256 of 256
+     - -38.8 ps
+   * - ``m_ord_tlast``, ``m_rsp_tlast``
+     - 4 and 4
+     - -38.7 ps
+   * - ``m_ord_tvalid``
+     - 4
+     - -10.4 ps
+   * - ``m_rsp_tdata``
+     - 256 of 256
+     - -38.8 ps
+   * - ``m_rsp_tvalid``
+     - 4
+     - -24.5 ps
+   * - ``s_axil_rdata``
+     - 32 of 32
+     - -38.8 ps
+   * - ``s_axil_bresp``, ``s_axil_rresp``
+     - 1 and 1
+     - -38.7 and -38.3 ps
+   * - ``s_axil_bvalid``, ``s_axil_rvalid``
+     - 1 and 1
+     - -26.3 and -26.1 ps
+   * - ``irq``
+     - 1
+     - -12.5 ps
+   * - ``s_ref_tready``
+     - 1
+     - -3.2 ps
+
+The other outputs meet, ``s_exe_tready`` by 0.4 ps and ``s_ord_tready`` by
+1.8 ps. ``make synth-units-small`` was not run on this tree. Its last run
+(-52.1 ps on 3 endpoints inside ``u_exec``, +92.3 ps between units) was made
+on an earlier tree under a single delay per port.
 
 .. list-table::
    :header-rows: 1
@@ -1005,115 +1090,104 @@ lane synthesized alone with ``make synth-unit-small`` on this tree has
      - Macros
      - Area (um^2)
      - Worst slack after buffering, own port budget
-     - Failing endpoints
      - Read address / read enable slack
-   * - ``szp_exposure``
-     - 599,393
-     - 9,792
-     - 2,796,548
-     - -56.7 ps
-     - 45, from the ports ``lookup.exe_ai_write_valid`` and ``order_ctx.sell``
-     - 1,687.1 / 1,419.7 ps, needs 1,610 ps
    * - ``szp_order_table``
-     - 538,001
+     - 537,857
      - 11,776
-     - 3,334,444
-     - +156.8 ps
-     - 0
-     - 1,642.8 / 1,492.6 ps, needs 1,890 ps
+     - 3,334,448
+     - +78.7 ps
+     - 1,642.8 / 1,492.0 ps, needs 1,890 ps
+   * - ``szp_exposure``
+     - 602,035
+     - 9,792
+     - 2,797,147
+     - +94.4 ps
+     - 1,696.2 / 804.1 ps, needs 1,610 ps
    * - ``szp_lookup``
-     - 309,244
+     - 309,291
      - 7,936
-     - 2,237,260
-     - +75.4 ps
-     - 0
-     - 1,611.2 / 1,548.2 ps, needs 810 ps
+     - 2,237,288
+     - +106.7 ps
+     - 1,667.7 / 1,507.2 ps, needs 810 ps
    * - ``szp_kill``
      - 233,519
      - 512
      - 187,467
      - +378.5 ps
-     - 0
      - 1,568.6 / 1,186.7 ps
    * - ``szp_exec``
-     - 95,826
+     - 96,052
      - 0
-     - 13,228
-     - -44.4 ps
-     - 2
+     - 13,250
+     - +100.3 ps
      - no macro
    * - ``szp_static``
-     - 66,584
+     - 66,807
      - 768
-     - 221,443
-     - +759.4 ps
-     - 0
+     - 221,465
+     - +755.5 ps
      -
    * - ``szp_audit``
      - 58,221
      - 377
      - 111,622
      - +888.2 ps
-     - 0
      -
    * - ``szp_config``
      - 50,619
      - 540
      - 1,819,363
      - +754.5 ps
-     - 0
      -
    * - ``szp_rate``
      - 23,463
      - 96
      - 30,207
      - +503.7 ps
-     - 0
      -
    * - ``szp_egress``, each of 4
      - 22,708 to 22,864
      - 0
-     - 3,424
+     - 3,405 to 3,424
      - +910.3 ps
-     - 0
      -
    * - ``szp_issue``
-     - 19,900
+     - 19,906
      - 0
-     - 2,861
-     - +788.5 ps
-     - 0
+     - 2,863
+     - +820.2 ps
      -
    * - ``szp_egress_cancel``, each of 4
      - 7,302 to 7,389
      - 0
-     - 1,077
+     - 1,071 to 1,077
      - +433.9 ps
-     - 0
      -
    * - ``szp_decision``
      - 5,023
      - 9
      - 1,867
      - +947.0 ps
-     - 0
      -
    * - ``szp_framer``, each of 9
-     - 746 to 1,753
+     - 769 to 1,753
      - 0
-     - 305
-     - +855.7 ps
-     - 0
+     - 132 to 305
+     - +826.8 ps
      -
+
+Every unit meets the clock against its own port budget, with no failing
+endpoint.
 
 The read slacks are the worst of each pin kind over every tile of the unit,
 as ``make synth`` prints them, so a unit's figure may come from a smaller
-table than the one whose need is given. The exposure unit's 45 failing
-endpoints are port paths timed against a quarter of the period, and the same
-paths meet in the whole-block run. The per-unit netlists are flattened apart
-from the RAM register copies, so no unit's largest submodules are reported.
-The large order table's Yosys pass took 6,071 s, the exposure unit's 4,294 s
-and the lookup's 3,556 s.
+table than the one whose need is given. The exposure unit's worst read
+enable is that of the order tag table (``u_ledger.u_order_tag``), on a path
+from its port ``lookup.exe_ai_write_valid`` timed against a quarter of the
+period. The per-unit netlists are flattened apart from the RAM register
+copies, so no unit's largest submodules are reported. The large order
+table's Yosys pass took 4,427 s, the exposure unit's 3,402 s and the lookup's
+2,979 s.
 
 Known issues
 ------------
@@ -1127,25 +1201,31 @@ Targets and timing
   Tk+6,175 against Tk+6,000. A gate cancel is six beats, so 1,000 gate cancels
   on one ``m_ord`` need 6,000 cycles by themselves. Spread over four sessions
   the same kill ends at Tk+1,675 (``mass_cancel_spread``).
-* The whole block misses the clock inside the execution lane, by 44.4 ps on 2
-  endpoints in the large build and 52.1 ps on 3 in the small build. The first
-  small-build run missed by 18.7 ps on the same lane. The lane's product sum
-  and its forwarding exchange were not restructured, and the lane alone meets
-  the clock with +67.8 ps in another run of the same sources, so its margin
-  is within the spread of mapping.
-* The large exposure unit misses by 56.7 ps as a unit, on paths from its
-  ports ``lookup.exe_ai_write_valid`` and ``order_ctx.sell`` timed against a
-  quarter of the period. The whole-block run times the same paths from their
-  registers in the lookup and the order table, and they meet.
+* Before layout the large block misses hold at 1,600 output bits, by up to
+  38.9 ps, so ``make synth-large`` fails. Results of this tree lists each
+  output. A registered output such as ``m_aud_tdata`` reaches its port 61.1 ps
+  after the clock at the fast corner, through its flop and port buffer,
+  against the 100 ps that the minimum output delay asks, and no hold buffer
+  is placed before layout. The layout runs repair the same budget with hold
+  buffers, and the egress and framer layouts, which drive ``m_ord``,
+  ``m_rsp`` and the ``tready`` outputs, pass hold at BC. The audit and
+  configuration units, which drive ``m_aud``, ``s_axil`` and ``irq``, have no
+  passed layout, so their outputs are not shown to hold.
+* The small build's whole block missed by 52.1 ps on 3 endpoints inside the
+  execution lane in its last run, on an earlier tree with a single delay per
+  port, and it was not run again. The large block meets with +100.3 ps on
+  the same lane, and the lane alone met with +67.8 ps in another small run,
+  so its margin is within the spread of mapping.
 * A tiled RAM's read address and read enable must keep a slack after
   buffering of at least the wire delay across its tiles (Read address timing
-  in the design description). After the reads a cycle ahead the large lookup
-  meets its 810 ps with 1,548.2 ps, but the order table has 1,492.6 ps against
-  1,890 ps (1,272.7 ps before) and the exposure unit 1,419.7 ps against
-  1,610 ps (1,210.2 ps before). Both are the worst read enable of the whole
-  unit, which includes tables still read with an address formed at S or L,
-  such as the execution lane's read of the order table and the exposure
-  ledger's tag tables. No per-table figure was taken in the large build.
+  in the design description). The large lookup meets its 810 ps with
+  1,507.2 ps, but the order table has 1,492.0 ps against 1,890 ps and the
+  exposure unit 804.1 ps against 1,610 ps. The exposure figure is the read
+  enable of the order tag table, which follows the port
+  ``lookup.exe_ai_write_valid`` in the same cycle. The order table figure is
+  the worst read enable of the whole unit, which includes tables still read
+  with an address formed at S or L, such as the execution lane's read. No
+  per-table figure was taken for the order table.
 * ``.ci/run`` takes 2,740 s on two cores against the 30-minute aim. An
   earlier tree took 5,533 s. The large forms whose small form checks the same
   rule now run in ``make test-long``, and unit testbenches build two at a
@@ -1162,7 +1242,8 @@ Layout and gate level
   second time on one input buffer. The audit unit failed to place 262 hold
   buffers at 40 %, and its second run at 30 % did not finish within this
   tree's runs. The static unit failed global route with congestion at 40 %
-  in its only run. The kill sweep reached detailed route and was stopped there at 20.9 GB in its first iteration, its only run.
+  in its only run. The kill sweep reached detailed route and was stopped
+  there at 20.9 GB in its first iteration, its only run.
 * The order table, execution lane and lookup map to 101,777, 100,595 and
   225,020 cells at 512 handles, over the 60,000 cells that a layout run takes
   on this machine.
