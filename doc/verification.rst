@@ -989,11 +989,11 @@ assertion caught.
 ``make synth-large`` ran on commit 123b7f0, the first tree whose block and
 unit constraints have separate minimum and maximum port delays. The static,
 exposure, order table, lookup, framer and issue sources of this tree are
-later than that commit. It elaborated the build in 299 s, synthesized the 28 units three at a
-time and timed the block in OpenSTA (setup 729 s, hold 372 s), about two
-hours in all. The block's reports were then taken again from the same
-netlists with ``make synth-large SYNTH_FLAGS=--block-only`` on this tree's
-scripts, which add the port and register hold sets. Both runs gave the same
+later than that commit. It elaborated the build in 299 s, synthesized the 28
+units three at a time and timed the block in OpenSTA (setup 729 s, hold
+372 s), about two hours in all. The block's reports were then taken again
+from the same netlists with ``make synth-large SYNTH_FLAGS=--block-only`` and
+the scripts of commit 6f95448, which add the port and register hold sets. Both runs gave the same
 setup and whole-block hold figures.
 
 .. list-table::
