@@ -594,8 +594,10 @@ The net notional of an entry is selected at S+8 in ``szp_exposure_net``. An end
 reached by a record ahead holds for the record behind it. The unit takes it
 from the nearest report of the pair ahead: the slot one ahead (its registered
 flags for the accept of its own slot two ahead), the slot at L, or else the
-view at S+8, which holds every write up to the slot three ahead. Otherwise the
-value before the report's own fill is exact, and the crossing of the own fill
+view at S+8, which holds every write up to the slot three ahead. A report
+ahead that frees the entry ends the hold, and the record behind starts from
+zero (``entry_end_freed_large`` places the next report one to three slots
+behind the free). Otherwise the value before the report's own fill is exact, and the crossing of the own fill
 is found from its top bits and from equality flags registered at S+7.
 
 Checks against the ends
