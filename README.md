@@ -43,10 +43,12 @@ and known issue in `doc/verification.rst`.
 - Cuckoo hash tables for instruments, client order IDs and account-instrument pairs, with eviction engines, stashes, software instrument commands and bounded removal queues.
 - Static checks: tick size, maximum quantity, exact 96-bit notional, price collar by cross-multiplication, restricted, halted, missing and stale reference price.
 - Exposure per account and per account-instrument pair, with check and reserve at one stage and forwarding across all sessions.
+- Ledger sums fed by fills saturate at the ends of their range, and a sum at an end fails the limits that read it.
 - Order state with handles, generations, replace and cancel pending, late, over- and unattributed fills.
 - Versioned limit tables with staged writes and an atomic commit on a record boundary that never waits for traffic.
 - Token buckets per session and per account for messages and orders, exact across the tick wrap.
 - Kill switch (global, per session, per account) and cancel on disconnect, with gate cancels paced into free windows of `m_ord`.
+- Readbacks and instrument commands end within 128 cycles, whatever the clients do.
 - Audit stream of one record per decision, gate cancel, flagged report and commit, and per-account counters.
 
 ## Running
@@ -62,8 +64,9 @@ ASAP7 platform (`FLOW_HOME`), and `make model` needs Debian's `rumur`.
 
 ## Results
 
-Release 1.0 is not named yet, because the audit, static and kill sweep layouts
-have had one finished run each and the execution lane misses the clock.
+Release 1.0 is not named yet, because the audit, static, configuration and
+kill sweep layouts have not passed and the large build has not been timed on
+this tree's sources.
 
 Measured on a shared 8-core machine. The verification guide (Results of this
 tree) says how each figure was taken and which runs used an earlier tree.
@@ -75,29 +78,29 @@ tree) says how each figure was taken and which runs used an earlier tree.
 | First record governed by a commit | completes at Tc+8 | Tc+8 | `make test` |
 | Mass cancel of 1,000 orders | within 6,000 cycles | Tk+1,675 over four sessions, over on one (known issue 1) | `make test` |
 | Open orders, large build | 65,536 | 65,536 | `make test` |
-| Tests | every expect-pass test passes | 273 of 274, the other known issue 1 | `make test` |
+| Tests | every expect-pass test passes | 290 of 291, the other known issue 1 | `make test` |
 | Proofs | every proof passes | 15 of 15 (known issues 9, 10) | `make formal` |
-| RTL coverage | 90 % of lines and branches, every cover point | 98.7 % and 98.7 % in each build, no exclusion, 58 of 58 points | `make coverage` |
+| RTL coverage | 90 % of lines and branches, every cover point | 98.7 % and 98.8 % in each build, no exclusion, 58 of 58 points | `make coverage` |
 | Mutants | every row killed or waived | 39 of 41 killed, M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
 | Lint and elaboration | clean in both builds | clean | `make lint elab` |
-| CI run | under 120 min, aim 30 | passed in 2,740 s on two pinned cores with `JOBS=2` on commit ac8567d (known issue 19) | `bash .ci/run` |
-| Clock, large build, whole block | no negative slack at 2,560 ps | -44.4 ps, 2 endpoints inside `u_exec`; between units +32.2 ps; hold +9.4 ps, on the tree before the last fixes (known issue 2) | `make synth-large` |
-| Clock, large build, per unit | no negative slack at 2,560 ps | 26 of 28 units met; `u_exposure` -56.7 ps, `u_exec` -44.4 ps (known issues 2, 3) | `make synth-large` |
-| Clock, small build, whole block | no negative slack at 2,560 ps | -52.1 ps, 3 endpoints in `u_exec`; between units +92.3 ps; hold +9.4 ps, on the tree before the last fixes (known issue 2) | `make synth-units-small` |
-| Read address margin, large build | wire delay across the tiles | lookup met (1,548.2 ps against 810 ps); order table and exposure short (known issue 4) | `make synth-large` |
-| Layout per unit | routed, no DRC, no negative slack at WC and BC | framer, decision, issue, rate and egress pass (hold at BC +21.9, +16.9, +16.3, +27.1, +20.8 ps); others known issues 5 to 8 | `make pnr` |
-| Gate-level netlists | leave reset known, pass top-level tests | framer, issue, decision, rate, egress, configuration and kill sweep pass `accept_basic` and `kill_account`; framer and issue on this tree | `make gate-sim`, `make gate-test` |
+| CI run | under 120 min, aim 30 | passed in 1,034 s with `JOBS=4` on eight shared cores; two cores not measured on this tree (known issue 19) | `bash .ci/run` |
+| Clock, large build, whole block | no negative slack at 2,560 ps | +100.3 ps, between units +239.7 ps; hold -38.9 ps at 1,600 output bits before layout, inputs +62.2 ps, registers +9.4 ps (known issues 2, 3) | `make synth-large` |
+| Clock, large build, per unit | no negative slack at 2,560 ps | 28 of 28 units met, worst `u_order_table` +78.7 ps (known issue 3) | `make synth-large` |
+| Clock, small build, whole block | no negative slack at 2,560 ps | -52.1 ps, 3 endpoints in `u_exec`, on an earlier tree (known issue 8) | `make synth-units-small` |
+| Read address margin, large build | wire delay across the tiles | lookup met (1,507.2 ps against 810 ps); order table and exposure short (known issue 4) | `make synth-large` |
+| Layout per unit | routed, no DRC, no negative slack at WC and BC | framer, decision, issue, rate and egress pass (hold at BC +25.7, +16.9, +14.9, +27.1, +20.8 ps); others known issues 5 to 7 | `make pnr` |
+| Gate-level netlists | leave reset known, pass top-level tests | framer, issue, decision, rate, egress, configuration and kill sweep pass `accept_basic` and `kill_account`; framer and issue on this tree's sources | `make gate-sim`, `make gate-test` |
 
 ## Known issues
 
 1. `mass_cancel_single` and its large form miss 6,000 cycles, because 1,000 six-beat gate cancels on one `m_ord` need 6,000 cycles by themselves.
-2. Block timing misses inside `u_exec` after two attempts (large -44.4 ps, small -52.1 ps), because its product and forwarding paths were not restructured.
-3. Large `u_exposure` misses by 56.7 ps as a unit against its port budget, though the same paths meet in the whole-block run.
-4. Large read-enable margins miss after two attempts: order table 1,492.6 ps of 1,890 ps, exposure 1,419.7 ps of 1,610 ps, because some reads still form their address late.
+2. Before layout the large block misses hold by up to 38.9 ps at 1,600 registered output bits, because hold buffers are placed only in layout.
+3. The large build was timed on the tree before the collar, side-match, saturating-sum and last-beat-hold changes, because a large run takes over two hours.
+4. Large read-enable margins miss after two attempts: order table 1,492.0 ps of 1,890 ps, exposure 804.1 ps of 1,610 ps, because some reads still form their enable late.
 5. The configuration layout fails detailed placement on one input buffer at 30 % after two attempts (six cells at 40 %), because the legalizer found no site for it; the cause was not traced further.
 6. Audit, static and kill sweep layouts have not passed in one finished run each: unplaced hold buffers, route congestion, detailed route stopped at 20.9 GB.
 7. The lookup, order table and execution lane map to 225,020, 101,777 and 100,595 cells at 512 handles, over the 60,000 cells a layout run takes here.
-8. The framer and issue layouts predate their slot preview and reference count, because each layout run takes one to two hours.
+8. The small build's block timing (-52.1 ps in `u_exec`) is from an earlier tree with one delay per port, because `make synth-units-small` was not rerun.
 9. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
 10. Epoch reads are proven to 26 cycles, short of the 36 that a read after a second commit needs, because deeper runs did not finish.
 11. The bounds behind the `CAPACITY_POSITIONS` and `CAPACITY_COID` free outcomes are argued and not proven, so their checks are weak under busy traffic.
@@ -108,7 +111,7 @@ tree) says how each figure was taken and which runs used an earlier tree.
 16. The `s_exe` hold check counts a gate cancel dropped at L only up to its ruling record's slot, because such a gate cancel shows no slot.
 17. The scoreboard's idle `m_aud` window and its handling of stalls pending at a reset are testbench margins, not figures of the specification.
 18. The reset and register refusal tests have no large-build form, because each large test spends about 12 CPU seconds clearing handles.
-19. Two-core CI takes 2,740 s against the 30-minute aim after two attempts, because large-build tests simulate slowly and builds take half the CPU.
+19. Two-core CI took 2,740 s on an earlier tree against the 30-minute aim after two attempts, and was not measured on this tree, because large-build tests simulate slowly and builds take half the CPU.
 20. A venue that refuses forever gets one gate cancel per refusal, because a limit would leave a live order under a kill without a cancel.
 21. A `COMMIT` write while 16 commit records wait is answered SLVERR, because the commit queue holds 16.
 22. Only accepted gate cancels are audited, because a gate cancel dropped at L leaves no output.
@@ -119,3 +122,9 @@ tree) says how each figure was taken and which runs used an earlier tree.
 27. `config_busy` reaches every framer's `s_tready` through an OR in `u_config`, a path across two units in one cycle, because it was not yet registered.
 28. The two-waiting-updates hold of `s_ref` is tested in the large build only, because one session cannot make two reference updates wait.
 29. The large units' five largest submodules are not reported, because each unit netlist is flattened apart from its RAM register copies.
+30. The net and gross compares can wrap once AB or AS reaches 2^102, because they are formed in 104 bits; only risk-reducing orders against a NET beyond about 2^102 build that.
+31. A G within 2^96 of its end fails `GROSS_LIMIT` even when same-slot frees bring it below the limit, because the order lane cannot tell the two apart.
+32. P reaches an end only in the exposure unit tests, because the top level needs 2^31 fills to take it there.
+33. The testbench accepts a last-beat hold from 32 cycles after a command until the poll that shows it ended, because the ports do not show when the command takes its slot.
+34. The testbench's rule for the L of a dropped gate cancel ignores a slot taken by a held readback, because no test makes the two meet.
+35. A reference price stays with its index across an instrument delete and insert, so software clears it when it reuses an index.
