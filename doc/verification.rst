@@ -960,28 +960,31 @@ Results of this tree
 The README gives one line per figure. This section says how each was taken
 and what was not run, on a shared 8-core machine.
 
-``.ci/run`` ran on a fresh clone of commit ac8567d, whose sources are this
-tree's, with an empty ``HOME``, ``JOBS=2`` and the run pinned to two cores
-that no other job used, while layout runs used the other six. The compiler
-cache started empty. It passed in 2,740 s: lint 51 s, elab 29 s, formal
-166 s, test 2,064 s, coverage 8 s and mutants 421 s. ``make test`` passed 273
-of its 274 tests, the other being the known issue of the mass cancel on one
-session, and every top-level test measured a latency of 20 and 20.
-``make coverage`` found 98.7 % of lines and 98.7 % of branches in each build,
-with no exclusion, and all 58 cover points hit. ``make mutants`` killed 39 of
-its 41 rows, and the two waived rows (M020 and M027) survived as expected.
+``.ci/run`` ran on a fresh clone of commit 6979c53, whose sources are this
+tree's, with an empty ``HOME`` and eight cores. It passed in 786 s: lint 8 s,
+elab 22 s, formal 136 s, test 522 s, coverage 7 s and mutants 91 s.
+``make test`` passed 290 of its 291 tests, the other being the known issue of
+the mass cancel on one session, and every top-level test measured a latency
+of 20 and 20. ``make coverage`` found 98.7 % of lines and 98.8 % of branches
+in each build, with no exclusion, and all 58 cover points hit.
+``make mutants`` killed 39 of its 41 rows, and the two waived rows (M020 and
+M027) survived as expected. The two-core time was not measured on this tree.
+Its last measure, 2,740 s on commit ac8567d with ``JOBS=2`` on two pinned
+cores, is from before this tree's added tests.
 
 ``make test-long`` was not run on this tree. Its last full run, on an earlier
 tree, passed all of its tests, and ``throughput_200k`` sent 200,000 orders
 and 199,326 reports on four sessions in 300,250 cycles with 236 commits, with
-no cycle of ``tvalid`` high and ``tready`` low on any input. The two large
-forms that moved there on this tree passed from ``dv/tests_long.list`` with
-their list seeds. ``make formal-long`` was not run on this tree.
+no cycle of ``tvalid`` high and ``tready`` low on any input. Of the forms
+added to it on this tree, ``readback_held_order_long`` and
+``commands_held_records_large_long`` passed on their own, and
+``collar_reference_present_large`` and ``fill_other_side_large`` passed
+before the fixes they test were merged into one tree, not after.
+``make formal-long`` was not run on this tree.
 
-Beyond the list, the small build's eight broadest random tests ran with 40
-seeds each, and six large-build random tests with 5 to 8 seeds each, on the tree
-before the last fixes of the lookup, the order table and the reference
-framer, and every run passed. The reference framer's count was checked by
+Beyond the list, on an earlier tree, the small build's eight broadest random
+tests ran with 40 seeds each and six large-build random tests with 5 to 8
+seeds each, and every run passed. They were not repeated on this tree. The reference framer's count was checked by
 planting three faults in copies of it (an index compare off by one, a table
 write pulse dropped and a hold level of 3), each of which a test or an
 assertion caught.

@@ -83,7 +83,7 @@ tree) says how each figure was taken and which runs used an earlier tree.
 | RTL coverage | 90 % of lines and branches, every cover point | 98.7 % and 98.8 % in each build, no exclusion, 58 of 58 points | `make coverage` |
 | Mutants | every row killed or waived | 39 of 41 killed, M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
 | Lint and elaboration | clean in both builds | clean | `make lint elab` |
-| CI run | under 120 min, aim 30 | passed in 1,034 s with `JOBS=4` on eight shared cores; two cores not measured on this tree (known issue 19) | `bash .ci/run` |
+| CI run | under 120 min, aim 30 | passed in 786 s on eight cores on commit 6979c53; two cores not measured on this tree (known issue 19) | `bash .ci/run` |
 | Clock, large build, whole block | no negative slack at 2,560 ps | +100.3 ps, between units +239.7 ps; hold -38.9 ps at 1,600 output bits before layout, inputs +62.2 ps, registers +9.4 ps (known issues 2, 3) | `make synth-large` |
 | Clock, large build, per unit | no negative slack at 2,560 ps | 28 of 28 units met, worst `u_order_table` +78.7 ps (known issue 3) | `make synth-large` |
 | Clock, small build, whole block | no negative slack at 2,560 ps | -52.1 ps, 3 endpoints in `u_exec`, on an earlier tree (known issue 8) | `make synth-units-small` |
