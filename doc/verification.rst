@@ -978,8 +978,9 @@ and 199,326 reports on four sessions in 300,250 cycles with 236 commits, with
 no cycle of ``tvalid`` high and ``tready`` low on any input. Of the forms
 added to it on this tree, ``readback_held_order_long`` and
 ``commands_held_records_large_long`` passed on their own, and
-``collar_reference_present_large`` and ``fill_other_side_large`` passed
-before the fixes they test were merged into one tree, not after.
+``collar_reference_present_large`` and ``fill_other_side_large`` passed on a
+merge of the collar and side-matching fixes before this tree, and were not
+rerun on it.
 ``make formal-long`` was not run on this tree.
 
 Beyond the list, on an earlier tree, the small build's eight broadest random
