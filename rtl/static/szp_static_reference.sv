@@ -60,6 +60,9 @@ module szp_static_reference
   row_t read_row;
 
   // Classify the incoming record
+  // Reference records take no slot, so a waiting command never holds them
+  assign reference.last_beat_hold = 1'b0;
+
   assign incoming = ref_rec_t'(reference.rec);
   assign incoming_ok = reference.reason == REASON_NONE
       && incoming.instrument_index < 32'(NUM_INSTRUMENTS);

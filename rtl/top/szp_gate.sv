@@ -317,9 +317,6 @@ module szp_gate #(
       .update_written(reference_written)
   );
 
-  // Reference records take no slot, so a waiting command never holds them
-  assign ref_rec.last_beat_hold = 1'b0;
-
   // Slot issue
   szp_issue #(
       .NUM_SESSIONS(NUM_SESSIONS)
