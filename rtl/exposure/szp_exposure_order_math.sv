@@ -50,12 +50,11 @@ module szp_exposure_order_math
 );
   localparam int unsigned COMBOS = 4;
   localparam int unsigned VARIANTS = 2;
-  localparam notional_t GROSS_QUARTER = notional_t'(1) << (LEDGER_NOTIONAL_W - 2);
 
   // Stage 8 registers
-  nflags_t open_flags_q[COMBOS];
-  nflags_t net_flags_q[COMBOS];
-  nflags_t gross_flags_q[COMBOS][VARIANTS];
+  wflags_t open_flags_q[COMBOS];
+  wflags_t net_flags_q[COMBOS];
+  wflags_t gross_flags_q[COMBOS][VARIANTS];
   qflags_t reach_flags_q[COMBOS][VARIANTS];
   qflags_t excess_flags_q[COMBOS][VARIANTS];
   ncsa_t buy_sum_q[COMBOS];
@@ -69,13 +68,10 @@ module szp_exposure_order_math
   qty_t own_buy_q;
   qty_t own_sell_q;
   ends_t net_base_ends_q;
-  logic [1:0] net_base_top_q;
-  nflags_t net_cross_flags_q[2];
+  wflags_t net_cross_flags_q[2];
   ends_t position_base_ends_q;
   qflags_t position_cross_flags_q[2];
   logic gross_base_end_q;
-  logic gross_base_high_q;
-  nflags_t gross_big_flags_q[2][VARIANTS];
 
   // Ledger stage registers
   notional_t buy_l[COMBOS];
@@ -121,20 +117,26 @@ module szp_exposure_order_math
     logic sell;
     logic one_alt;
     logic own_alt;
+    logic [1:0] buy_wrapped;
+    logic [1:0] sell_wrapped;
     noperand_t reserve;
     qoperand_t reserve_qty;
-    noperand_t open_buy[5];
-    noperand_t open_sell[5];
-    noperand_t net[3];
-    noperand_t gross[4];
+    noperand_t open_buy[2];
+    noperand_t open_sell[2];
+    woperand_t wide_buy[5];
+    woperand_t wide_sell[5];
+    woperand_t wide_reserve;
+    woperand_t net[3];
+    woperand_t gross[4];
     qoperand_t open_buy_qty[5];
     qoperand_t open_sell_qty[5];
     qoperand_t held[2];
     qoperand_t own_fill;
     qoperand_t position_limit;
     noperand_t terms[NOTIONAL_TERMS];
+    woperand_t wide_terms[NOTIONAL_TERMS];
     qoperand_t qty_terms[QTY_TERMS];
-    ncsa_t gross_sum;
+    wcsa_t gross_sum;
     qcsa_t reach;
     qcsa_t reach_filled;
     logic position_low;
@@ -147,13 +149,23 @@ module szp_exposure_order_math
     own_pair = exec_delta.exec_on && same_pair;
     sell = own.order_sell;
     reserve = noperand(own.order_on, 1'b0, own.reserve);
+    wide_reserve = wsigned(reserve);
     reserve_qty = qoperand(own.order_on, 1'b0, own.reserve_qty);
 
+    // Whether the open notional's running totals wrapped, per accept of the slot two ahead
+    for (int v = 0; v < 2; v++) begin
+      buy_wrapped[v] = open_wrapped(base_account_order[v].reserved_buy,
+                                    base_account_exec.released_buy);
+      sell_wrapped[v] = open_wrapped(base_account_order[v].reserved_sell,
+                                     base_account_exec.released_sell);
+    end
+
     // Net after the report of this slot, negated for a sell
-    net[0] = noperand(1'b1, sell, base_account_exec.net);
-    net[1] = noperand(one_account && one_delta.fill_on, one_delta.fill_sell ^ sell, one_delta.fill);
-    net[2] =
-        noperand(own_account && exec_delta.fill_on, exec_delta.fill_sell ^ sell, exec_delta.fill);
+    net[0] = wsigned(noperand(1'b1, sell, base_account_exec.net));
+    net[1] = wsigned(noperand(one_account && one_delta.fill_on, one_delta.fill_sell ^ sell,
+                              one_delta.fill));
+    net[2] = wsigned(noperand(own_account && exec_delta.fill_on, exec_delta.fill_sell ^ sell,
+                              exec_delta.fill));
 
     // Position after the report of this slot, negated for a sell, with its fill apart
     held[0] = qoperand(1'b1, sell, base_position_exec.position);
@@ -165,22 +177,21 @@ module szp_exposure_order_math
     position_limit = qoperand(1'b1, 1'b1, qwiden(sell ? max_short : max_long));
 
     // Gross operands of the report one ahead
-    gross[0] = noperand(1'b1, 1'b0, base_account_exec.gross);
-    gross[2] = gate_operand(one_account, one_net_before);
+    gross[0] = wunsigned(1'b1, 1'b0, base_account_exec.gross);
+    gross[2] = wsigned(gate_operand(one_account, one_net_before));
 
-    // Net reaching the end that the order's own side does not already fail, after the report
-    // one ahead and after this slot's report
+    // Net reaching the end opposite the order's own limit, after the report one ahead and
+    // after this slot's report
     net_base_ends_q <= net_ends(base_account_exec.net);
-    net_base_top_q <= base_account_exec.net[LEDGER_NOTIONAL_W-1-:2];
-    terms = '{default: '0};
-    terms[0] = noperand(1'b1, !sell, base_account_exec.net);
-    terms[1] =
-        noperand(one_account && one_delta.fill_on, one_delta.fill_sell ^ !sell, one_delta.fill);
-    terms[2] = noperand(1'b1, 1'b1, sell ? NET_MAX - 1'b1 : NET_MAX);
-    net_cross_flags_q[0] <= nflags(nreduce(terms));
-    terms[3] =
-        noperand(own_account && exec_delta.fill_on, exec_delta.fill_sell ^ !sell, exec_delta.fill);
-    net_cross_flags_q[1] <= nflags(nreduce(terms));
+    wide_terms = '{default: '0};
+    wide_terms[0] = wsigned(noperand(1'b1, !sell, base_account_exec.net));
+    wide_terms[1] = wsigned(noperand(one_account && one_delta.fill_on,
+                                     one_delta.fill_sell ^ !sell, one_delta.fill));
+    wide_terms[2] = wsigned(noperand(1'b1, 1'b1, sell ? NET_MAX - 1'b1 : NET_MAX));
+    net_cross_flags_q[0] <= wflags(wreduce(wide_terms));
+    wide_terms[3] = wsigned(noperand(own_account && exec_delta.fill_on,
+                                     exec_delta.fill_sell ^ !sell, exec_delta.fill));
+    net_cross_flags_q[1] <= wflags(wreduce(wide_terms));
 
     // Position reaching the end it is nearer to. Quantity sums have room, so no test wraps.
     position_low = base_position_exec.position[LEDGER_QTY_W-1];
@@ -195,73 +206,66 @@ module szp_exposure_order_math
                             exec_delta.fill_qty);
     position_cross_flags_q[1] <= qflags(qreduce(qty_terms));
 
-    // Gross at or above a quarter of its range, which fails every limit. Without the top
-    // bits all set the gross after both reports is exact, so this test cannot wrap.
+    // G at its end fails by itself, because later frees leave it there
     gross_base_end_q <= base_account_exec.gross == GROSS_MAX;
-    gross_base_high_q <= &base_account_exec.gross[LEDGER_NOTIONAL_W-1:FILL_W+1];
-    for (int a = 0; a < 2; a++) begin
-      terms = '{default: '0};
-      terms[0] = gross[0];
-      terms[1] = gate_operand(one_account && !one_zeroed[a], one_net_after);
-      terms[2] = gross[2];
-      terms[3] = gate_operand(own_account, exec_net_before[a]);
-      terms[4] = noperand(1'b1, 1'b1, GROSS_QUARTER);
-      gross_big_flags_q[a][1] <= nflags(nreduce(terms));
-      terms[5] = gate_operand(own_account, exec_net_after[a]);
-      gross_big_flags_q[a][0] <= nflags(nreduce(terms));
-    end
 
     for (int c = 0; c < COMBOS; c++) begin
       after_one = (c % 2) == 1;
       one_alt = (one_delta.release_alt_on[0] && c[1]) || (one_delta.release_alt_on[1] && one_accept);
       own_alt = (exec_delta.release_alt_on[0] && c[0]) || (exec_delta.release_alt_on[1] && c[1]);
 
-      // Open notional after the report of this slot, with the replace variants taken
+      // Reserved notional with the reservation of the slot one ahead
       open_buy[0] = noperand(1'b1, 1'b0, base_account_order[c/2].reserved_buy);
       open_buy[1] = noperand(after_one && one_order_account && !one_delta.order_sell, 1'b0,
                              one_delta.reserve);
-      open_buy[2] = noperand(1'b1, 1'b1, base_account_exec.released_buy);
-      open_buy[3] =
-          noperand(one_account && !one_delta.release_sell, 1'b1, nrelease(one_delta, one_alt));
-      open_buy[4] =
-          noperand(own_account && !exec_delta.release_sell, 1'b1, nrelease(exec_delta, own_alt));
       open_sell[0] = noperand(1'b1, 1'b0, base_account_order[c/2].reserved_sell);
       open_sell[1] =
           noperand(after_one && one_order_account && one_delta.order_sell, 1'b0, one_delta.reserve);
-      open_sell[2] = noperand(1'b1, 1'b1, base_account_exec.released_sell);
-      open_sell[3] =
-          noperand(one_account && one_delta.release_sell, 1'b1, nrelease(one_delta, one_alt));
-      open_sell[4] =
-          noperand(own_account && exec_delta.release_sell, 1'b1, nrelease(exec_delta, own_alt));
+
+      // Open notional after the report of this slot, with the replace variants taken
+      wide_buy[0] = wunsigned(1'b1, 1'b0, base_account_order[c/2].reserved_buy);
+      wide_buy[1] = wsigned(open_buy[1]);
+      wide_buy[2] = wreleased(base_account_exec.released_buy, buy_wrapped[c/2]);
+      wide_buy[3] = wsigned(noperand(one_account && !one_delta.release_sell, 1'b1,
+                                     nrelease(one_delta, one_alt)));
+      wide_buy[4] = wsigned(noperand(own_account && !exec_delta.release_sell, 1'b1,
+                                     nrelease(exec_delta, own_alt)));
+      wide_sell[0] = wunsigned(1'b1, 1'b0, base_account_order[c/2].reserved_sell);
+      wide_sell[1] = wsigned(open_sell[1]);
+      wide_sell[2] = wreleased(base_account_exec.released_sell, sell_wrapped[c/2]);
+      wide_sell[3] = wsigned(noperand(one_account && one_delta.release_sell, 1'b1,
+                                      nrelease(one_delta, one_alt)));
+      wide_sell[4] = wsigned(noperand(own_account && exec_delta.release_sell, 1'b1,
+                                      nrelease(exec_delta, own_alt)));
 
       // Open check
-      terms = '{default: '0};
-      for (int i = 0; i < 5; i++) terms[i] = sell ? open_sell[i] : open_buy[i];
-      terms[5] = reserve;
-      terms[6] = noperand(1'b1, 1'b1, sell ? limits.open_sell : limits.open_buy);
-      open_flags_q[c] <= nflags(nreduce(terms));
+      wide_terms = '{default: '0};
+      for (int i = 0; i < 5; i++) wide_terms[i] = sell ? wide_sell[i] : wide_buy[i];
+      wide_terms[5] = wide_reserve;
+      wide_terms[6] = wsigned(noperand(1'b1, 1'b1, sell ? limits.open_sell : limits.open_buy));
+      open_flags_q[c] <= wflags(wreduce(wide_terms));
 
       // Net check
-      terms[6] = noperand(1'b1, 1'b1, sell ? limits.net_short : limits.net_long);
-      for (int i = 0; i < 3; i++) terms[7+i] = net[i];
-      net_flags_q[c] <= nflags(nreduce(terms));
+      wide_terms[6] = wsigned(noperand(1'b1, 1'b1, sell ? limits.net_short : limits.net_long));
+      for (int i = 0; i < 3; i++) wide_terms[7+i] = net[i];
+      net_flags_q[c] <= wflags(wreduce(wide_terms));
 
       // Gross check, with and without the report's own entry
-      gross[1] = gate_operand(one_account && !one_zeroed[c/2], one_net_after);
-      gross[3] = gate_operand(own_account, exec_net_before[c/2]);
-      terms = '{default: '0};
+      gross[1] = wsigned(gate_operand(one_account && !one_zeroed[c/2], one_net_after));
+      gross[3] = wsigned(gate_operand(own_account, exec_net_before[c/2]));
+      wide_terms = '{default: '0};
       for (int i = 0; i < 5; i++) begin
-        terms[i]   = open_buy[i];
-        terms[5+i] = open_sell[i];
+        wide_terms[i]   = wide_buy[i];
+        wide_terms[5+i] = wide_sell[i];
       end
-      for (int i = 0; i < 4; i++) terms[10+i] = gross[i];
-      terms[14] = reserve;
-      terms[15] = noperand(1'b1, 1'b1, limits.gross);
-      gross_sum = nreduce(terms);
-      gross_flags_q[c][0] <= nflags(
-          naccumulate(gross_sum, gate_operand(own_account, exec_net_after[c/2]))
+      for (int i = 0; i < 4; i++) wide_terms[10+i] = gross[i];
+      wide_terms[14] = wide_reserve;
+      wide_terms[15] = wsigned(noperand(1'b1, 1'b1, limits.gross));
+      gross_sum = wreduce(wide_terms);
+      gross_flags_q[c][0] <= wflags(
+          waccumulate(gross_sum, wsigned(gate_operand(own_account, exec_net_after[c/2])))
       );
-      gross_flags_q[c][1] <= nflags(gross_sum);
+      gross_flags_q[c][1] <= wflags(gross_sum);
 
       // Open quantities and the risk-reducing reach of the order
       open_buy_qty[0] = qoperand(1'b1, 1'b0, base_position_order[c/2].reserved_buy);
@@ -341,20 +345,12 @@ module szp_exposure_order_math
     logic gross_fail;
     logic position_fail;
     logic variant;
-    logic net_toward;
-    logic net_away;
-    logic net_middle;
     logic net_end;
     logic [1:0] position_end;
-    logic gross_big;
 
-    // A net in the top or bottom quarter fails the limit of the side it leans to by itself.
-    // Only the middle half is compared, where the sum cannot wrap.
-    net_toward = net_base_top_q == (sell_q ? 2'b01 : 2'b10);
-    net_away = net_base_top_q == (sell_q ? 2'b10 : 2'b01);
-    net_middle = net_base_top_q[1] == net_base_top_q[0];
-    net_end = net_base_ends_q.high || net_base_ends_q.low
-        || (net_toward && (npositive(net_cross_flags_q[0]) || npositive(net_cross_flags_q[1])));
+    // Net at an end before, or reaching the end that the compare alone would pass
+    net_end = net_base_ends_q.high || net_base_ends_q.low || wpositive(net_cross_flags_q[0])
+        || wpositive(net_cross_flags_q[1]);
 
     // Position at an end, without and with this slot's fill
     position_end[1] = position_base_ends_q.high || position_base_ends_q.low
@@ -365,11 +361,9 @@ module szp_exposure_order_math
       gross_zeroed = exec_free[c] || exec_full;
       variant = exec_full;
       reducing = !qpositive(reach_flags_q[c][variant]) && !position_end[variant];
-      open_fail = npositive(open_flags_q[c]);
-      net_fail = net_end || net_away || (net_middle && npositive(net_flags_q[c]));
-      gross_big = ntop(gross_big_flags_q[c/2][gross_zeroed]) != 2'b11;
-      gross_fail = gross_base_end_q || gross_base_high_q || gross_big
-          || npositive(gross_flags_q[c][gross_zeroed]);
+      open_fail = wpositive(open_flags_q[c]);
+      net_fail = net_end || wpositive(net_flags_q[c]);
+      gross_fail = gross_base_end_q || wpositive(gross_flags_q[c][gross_zeroed]);
       position_fail = qpositive(excess_flags_q[c][variant]) || position_end[variant];
       if (!present_q) begin
         reason[c] = REASON_NONE;

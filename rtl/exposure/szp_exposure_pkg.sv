@@ -26,11 +26,6 @@ package szp_exposure_pkg;
   localparam qty_t POSITION_MAX = qty_t'({1'b0, {(POSITION_W - 1) {1'b1}}});
   localparam qty_t POSITION_MIN = ~POSITION_MAX;
 
-  // Every fill notional is below 2^FILL_W. The narrow proof ledger assumes its fills below
-  // an eighth of its range, which keeps the margins of the end tests.
-  localparam int unsigned FILL_W = (LEDGER_NOTIONAL_W > NOTIONAL_W) ? NOTIONAL_W - 1
-      : LEDGER_NOTIONAL_W - 3;
-
   // Whether a sum sits at its upper or lower end
   typedef struct packed {
     logic high;
@@ -195,22 +190,41 @@ package szp_exposure_pkg;
   localparam int unsigned NOTIONAL_TERMS = 16;
   localparam int unsigned QTY_TERMS = 8;
 
-  // Chunks of a sign test
-  localparam int unsigned NOTIONAL_CHUNK_W = 13;
-  localparam int unsigned NOTIONAL_CHUNKS = LEDGER_NOTIONAL_W / NOTIONAL_CHUNK_W;
+  // Chunks of a quantity sign test
   localparam int unsigned QTY_CHUNK_W = 11;
   localparam int unsigned QTY_CHUNKS = LEDGER_QTY_W / QTY_CHUNK_W;
 
+  // Limit compares are formed wider than the ledger, so that no sum of their operands wraps.
+  // AB and AS stay below 2^104, NET and G stay within their ends, and every delta is below
+  // 2^96, which keeps each compare within 2^106 of zero.
+  localparam int unsigned COMPARE_CHUNK_W = 12;
+  localparam int unsigned COMPARE_W = (LEDGER_NOTIONAL_W + 4 + COMPARE_CHUNK_W - 1)
+      / COMPARE_CHUNK_W * COMPARE_CHUNK_W;
+  localparam int unsigned COMPARE_CHUNKS = COMPARE_W / COMPARE_CHUNK_W;
+
+  // Top bits of a running total that tell whether a difference of two totals wrapped
+  localparam int unsigned WRAP_W = 8;
+
+  typedef logic [COMPARE_W-1:0] wide_t;
+
+  typedef struct packed {
+    wide_t bits;
+    logic carry;
+  } woperand_t;
+
+  typedef struct packed {
+    wide_t sum;
+    wide_t carry;
+  } wcsa_t;
+
   // Chunk sums of a carry-save value, each taken with a carry-in of zero
   typedef struct packed {
-    logic [NOTIONAL_CHUNKS-1:0] carry_out;
-    logic [NOTIONAL_CHUNKS-1:0] ones;
-    logic [NOTIONAL_CHUNKS-1:0] zero;
+    logic [COMPARE_CHUNKS-1:0] carry_out;
+    logic [COMPARE_CHUNKS-1:0] ones;
+    logic [COMPARE_CHUNKS-1:0] zero;
     logic top;
     logic top_rest_ones;
-    logic second;
-    logic second_rest_ones;
-  } nflags_t;
+  } wflags_t;
 
   typedef struct packed {
     logic [QTY_CHUNKS-1:0] carry_out;
@@ -284,13 +298,24 @@ package szp_exposure_pkg;
   endfunction
 
   // One 3:2 compressor level. Bit 0 of its carry is free and takes a carry-in.
+  function automatic wcsa_t wcompress(input wide_t a, input wide_t b, input wide_t c,
+                                      input logic carry_in);
+    logic [COMPARE_W-2:0] majority;
+    majority = (a[COMPARE_W-2:0] & b[COMPARE_W-2:0]) | (a[COMPARE_W-2:0] & c[COMPARE_W-2:0])
+        | (b[COMPARE_W-2:0] & c[COMPARE_W-2:0]);
+    wcompress.sum = a ^ b ^ c;
+    wcompress.carry = {majority, carry_in};
+  endfunction
+
+  // Ledger sums are the low bits of the wide ones, because no carry runs downward
+  function automatic ncsa_t nnarrow(input wcsa_t value);
+    nnarrow.sum   = value.sum[LEDGER_NOTIONAL_W-1:0];
+    nnarrow.carry = value.carry[LEDGER_NOTIONAL_W-1:0];
+  endfunction
+
   function automatic ncsa_t ncompress(input notional_t a, input notional_t b, input notional_t c,
                                       input logic carry_in);
-    logic [LEDGER_NOTIONAL_W-2:0] majority;
-    majority = (a[LEDGER_NOTIONAL_W-2:0] & b[LEDGER_NOTIONAL_W-2:0]) | (a[LEDGER_NOTIONAL_W-2:0] & c[LEDGER_NOTIONAL_W-2:0])
-        | (b[LEDGER_NOTIONAL_W-2:0] & c[LEDGER_NOTIONAL_W-2:0]);
-    ncompress.sum = a ^ b ^ c;
-    ncompress.carry = {majority, carry_in};
+    ncompress = nnarrow(wcompress(wide_t'(a), wide_t'(b), wide_t'(c), carry_in));
   endfunction
 
   function automatic qcsa_t qcompress(input qty_t a, input qty_t b, input qty_t c,
@@ -307,27 +332,66 @@ package szp_exposure_pkg;
     naccumulate = ncompress(value.sum, value.carry, operand.bits, operand.carry);
   endfunction
 
+  function automatic wcsa_t waccumulate(input wcsa_t value, input woperand_t operand);
+    waccumulate = wcompress(value.sum, value.carry, operand.bits, operand.carry);
+  endfunction
+
   function automatic qcsa_t qaccumulate(input qcsa_t value, input qoperand_t operand);
     qaccumulate = qcompress(value.sum, value.carry, operand.bits, operand.carry);
   endfunction
 
+  // Operands of a compare. A signed operand, or one below 2^103, is sign-extended from its
+  // bits, which also holds for a negated one. An unsigned one up to 2^104 - 1 is widened
+  // with zeros, or ones when negated.
+  function automatic woperand_t wsigned(input noperand_t operand);
+    wsigned.bits  = {{(COMPARE_W - LEDGER_NOTIONAL_W) {operand.bits[LEDGER_NOTIONAL_W-1]}},
+                     operand.bits};
+    wsigned.carry = operand.carry;
+  endfunction
+
+  function automatic woperand_t wunsigned(input logic on, input logic negative,
+                                          input notional_t amount);
+    wunsigned.bits  = on ? (negative ? ~wide_t'(amount) : wide_t'(amount)) : '0;
+    wunsigned.carry = on && negative;
+  endfunction
+
+  // The open notional is a reserved total less a released one, both kept modulo 2^104. It stays
+  // below 2^104 - 2^96, so the difference wrapped exactly when the top bits of the reserved
+  // total are below those of the released one, and the negated released total then gains 2^104.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic open_wrapped(input notional_t reserved, input notional_t released);
+    open_wrapped = reserved[LEDGER_NOTIONAL_W-1-:WRAP_W] < released[LEDGER_NOTIONAL_W-1-:WRAP_W];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic woperand_t wreleased(input notional_t released, input logic wrapped);
+    wreleased.bits  = {{(COMPARE_W - LEDGER_NOTIONAL_W) {!wrapped}}, ~released};
+    wreleased.carry = 1'b1;
+  endfunction
+
   // Reduce the operands in a queue of 3:2 steps, which gives the depth of a Wallace tree. Two
   // zero rows lead, so that there is one step, and one free carry bit, for every operand.
-  function automatic ncsa_t nreduce(input noperand_t operand[NOTIONAL_TERMS]);
-    notional_t row[3*NOTIONAL_TERMS+2];
-    ncsa_t step;
+  function automatic wcsa_t wreduce(input woperand_t operand[NOTIONAL_TERMS]);
+    wide_t row[3*NOTIONAL_TERMS+2];
+    wcsa_t step;
     row[0] = '0;
     row[1] = '0;
     for (int i = 0; i < NOTIONAL_TERMS; i++) begin
       row[i+2] = operand[i].bits;
     end
     for (int s = 0; s < NOTIONAL_TERMS; s++) begin
-      step = ncompress(row[3*s], row[3*s+1], row[3*s+2], operand[s].carry);
+      step = wcompress(row[3*s], row[3*s+1], row[3*s+2], operand[s].carry);
       row[NOTIONAL_TERMS+2+2*s] = step.sum;
       row[NOTIONAL_TERMS+3+2*s] = step.carry;
     end
-    nreduce.sum   = row[3*NOTIONAL_TERMS];
-    nreduce.carry = row[3*NOTIONAL_TERMS+1];
+    wreduce.sum   = row[3*NOTIONAL_TERMS];
+    wreduce.carry = row[3*NOTIONAL_TERMS+1];
+  endfunction
+
+  function automatic ncsa_t nreduce(input noperand_t operand[NOTIONAL_TERMS]);
+    woperand_t wide[NOTIONAL_TERMS];
+    for (int i = 0; i < NOTIONAL_TERMS; i++) wide[i] = wsigned(operand[i]);
+    nreduce = nnarrow(wreduce(wide));
   endfunction
 
   function automatic qcsa_t qreduce(input qoperand_t operand[QTY_TERMS]);
@@ -394,20 +458,18 @@ package szp_exposure_pkg;
   endfunction
 
   // Chunk flags of a carry-save sum, for a sign test in the next stage
-  function automatic nflags_t nflags(input ncsa_t value);
-    logic [NOTIONAL_CHUNK_W:0] chunk;
+  function automatic wflags_t wflags(input wcsa_t value);
+    logic [COMPARE_CHUNK_W:0] chunk;
     chunk = '0;
-    for (int k = 0; k < NOTIONAL_CHUNKS; k++) begin
-      chunk = {1'b0, value.sum[k*NOTIONAL_CHUNK_W+:NOTIONAL_CHUNK_W]}
-          + {1'b0, value.carry[k*NOTIONAL_CHUNK_W+:NOTIONAL_CHUNK_W]};
-      nflags.carry_out[k] = chunk[NOTIONAL_CHUNK_W];
-      nflags.ones[k] = &chunk[NOTIONAL_CHUNK_W-1:0];
-      nflags.zero[k] = chunk[NOTIONAL_CHUNK_W-1:0] == '0;
+    for (int k = 0; k < COMPARE_CHUNKS; k++) begin
+      chunk = {1'b0, value.sum[k*COMPARE_CHUNK_W+:COMPARE_CHUNK_W]}
+          + {1'b0, value.carry[k*COMPARE_CHUNK_W+:COMPARE_CHUNK_W]};
+      wflags.carry_out[k] = chunk[COMPARE_CHUNK_W];
+      wflags.ones[k] = &chunk[COMPARE_CHUNK_W-1:0];
+      wflags.zero[k] = chunk[COMPARE_CHUNK_W-1:0] == '0;
     end
-    nflags.top = chunk[NOTIONAL_CHUNK_W-1];
-    nflags.top_rest_ones = &chunk[NOTIONAL_CHUNK_W-2:0];
-    nflags.second = chunk[NOTIONAL_CHUNK_W-2];
-    nflags.second_rest_ones = &chunk[NOTIONAL_CHUNK_W-3:0];
+    wflags.top = chunk[COMPARE_CHUNK_W-1];
+    wflags.top_rest_ones = &chunk[COMPARE_CHUNK_W-2:0];
   endfunction
 
   function automatic qflags_t qflags(input qcsa_t value);
@@ -426,32 +488,19 @@ package szp_exposure_pkg;
 
   // Strict positivity from the chunk flags. A chunk that is all ones becomes zero and passes
   // the carry on; the top bit flips when the bits below it are all ones.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic npositive(input nflags_t flags);
-    logic [NOTIONAL_CHUNKS:0] carry;
+  function automatic logic wpositive(input wflags_t flags);
+    logic [COMPARE_CHUNKS:0] carry;
     logic zero;
     logic top;
     carry[0] = 1'b0;
     zero = 1'b1;
-    for (int k = 0; k < NOTIONAL_CHUNKS; k++) begin
+    for (int k = 0; k < COMPARE_CHUNKS; k++) begin
       zero = zero && (carry[k] ? flags.ones[k] : flags.zero[k]);
       carry[k+1] = flags.carry_out[k] || (flags.ones[k] && carry[k]);
     end
-    top = carry[NOTIONAL_CHUNKS-1] ? (flags.top ^ flags.top_rest_ones) : flags.top;
-    npositive = !top && !zero;
+    top = carry[COMPARE_CHUNKS-1] ? (flags.top ^ flags.top_rest_ones) : flags.top;
+    wpositive = !top && !zero;
   endfunction
-
-  // Top two bits of the resolved sum from the chunk flags
-  function automatic logic [1:0] ntop(input nflags_t flags);
-    logic [NOTIONAL_CHUNKS:0] carry;
-    carry[0] = 1'b0;
-    for (int k = 0; k < NOTIONAL_CHUNKS; k++) begin
-      carry[k+1] = flags.carry_out[k] || (flags.ones[k] && carry[k]);
-    end
-    ntop = {flags.top, flags.second}
-        + {1'b0, carry[NOTIONAL_CHUNKS-1] && flags.second_rest_ones};
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic qpositive(input qflags_t flags);
     logic [QTY_CHUNKS:0] carry;
