@@ -467,8 +467,9 @@ subtraction takes the free low bit of one compressor's carry. Sixteen terms
 need six compressor levels. What follows depends on how the sum is used:
 
 * A limit check (open, net, gross, position and the risk-reducing reach) adds
-  its two vectors in 13-bit chunks (11-bit for quantities) and registers each
-  chunk's carry-out and whether the chunk is all zeros or all ones. At S+9 the
+  its two vectors in 12-bit chunks (11-bit for quantities) and registers each
+  chunk's carry-out and whether the chunk is all zeros or all ones. A notional
+  check is formed in 108 bits (see Compares without wrap). At S+9 the
   chunk carries are combined into the sign and the zero test of the whole sum,
   ahead of the reason ranking.
 * A value that is written to a ledger (reserved and released notional and
@@ -493,7 +494,7 @@ selected at S+8.
    * - S+7
      - One 104-bit add
    * - S+8
-     - Selection at L of the slot two ahead, forwarding select, 17-term compressor queue, 13-bit add and zero test
+     - Selection at L of the slot two ahead, forwarding select, 17-term compressor queue, 12-bit add and zero test
    * - S+9
      - Chunk carries, sign and zero test, reason ranking, or one 104-bit add
    * - L
@@ -615,29 +616,45 @@ replace with N = 0 and D = 0 and every cancel still pass.
      - Effect on the order
    * - NET at either end
      - A buy fails ``NET_LONG_LIMIT`` and a sell ``NET_SHORT_LIMIT``
-   * - NET at or above 2^102 for a buy, below -2^102 for a sell
-     - Fails the net limit of its side without the compare
    * - P at either end
      - Not risk-reducing, and fails ``POSITION_LONG_LIMIT`` (buy) or
        ``POSITION_SHORT_LIMIT`` (sell)
-   * - G at its end, or at or above 2^102
+   * - G at its end
      - Fails ``GROSS_LIMIT`` without the compare
 
-Every limit is below 2^96, so the rows that fail without the compare fail
-exactly where the compare would, and the 104-bit compare is used only where
-its sum cannot wrap. Whether NET reaches the end away from the order's own
-side is found by two sign tests toward that end, one after the report one
-ahead and one after the report in the slot. Two such tests on the 66-bit
-position find P at the end it is nearer to.
+The compares do the rest. Every limit is below 2^96, so a NET that a report
+carries past the end on the side of the order's own limit fails that limit in
+the compare as well, and only the opposite end needs a test of its own. It is
+found by two sign tests toward that end, one after the report one ahead and
+one after the report in the slot. Two such tests on the 66-bit position find
+P at the end it is nearer to. G needs a test only for a base row at its end.
+A report one ahead that carries G to its end leaves it above 2^103 - 1 after
+any free in the slot, because one entry moves G by at most 2^103, so the
+compare fails it.
 
-Two cases are not decided exactly:
+Compares without wrap
+~~~~~~~~~~~~~~~~~~~~~
 
-* An open notional AB or AS of 2^102 or more can still wrap the net and gross
-  compares. Only risk-reducing orders placed while NET is far from zero can
-  build it.
-* A gross within 2^96 of its end before the two reports fails
-  ``GROSS_LIMIT`` even when those reports free entries that bring it below
-  the limit. The unit cannot tell that case from a gross that reaches its end.
+The order lane forms its notional compares in 108 bits (``COMPARE_W``), four
+bits above the ledger, so that none of them wraps. NET and the entry net
+notionals lie within 2^103 of zero, G below 2^104, AB and AS below 2^103 +
+2^96 (Range of the sums in the interface specification), and N, every delta
+and every limit below 2^96, so each compare stays within 2^106 of zero. NET,
+the deltas, the entry net operands and the limits are sign-extended from
+their bits, which also holds for a negated operand. G and the reserved
+totals are widened with zeros.
+
+AB and AS are each kept as a reserved total, written by the order lane, less
+a released total, written by the execution lane, both modulo 2^104, so their
+difference wraps from time to time. The open notional stays below 2^104 -
+2^96, so the difference has wrapped exactly when the top eight bits of the
+reserved total are below those of the released total. The negated released
+total then takes zeros instead of ones above bit 103, which adds 2^104. The
+compare of the top bytes follows the forwarding select and feeds only the
+four extension bits of one operand.
+
+The quantity checks keep 66 bits, because P, OB, OS, D and the position
+limits leave such a sum far from 2^65.
 
 Lookup tables
 -------------

@@ -789,8 +789,9 @@ and the net notional of an entry keep it until the entry is freed and
 allocated again, which restarts both from zero. An entry whose P is at an end
 is never freed, because its P is not zero.
 
-AB and AS stay below 2^104, because every accepted order passes the net limit
-of its side while NET is not at an end and the limits are 96 bits wide. OB and
+AB and AS stay below 2^103 + 2^96, because every accepted order passes the
+net limit of its side while NET is not at an end and the limits are 96 bits
+wide. OB and
 OS stay below 2^48, because at most 2^16 orders are live and each holds less
 than 2^32. These sums are therefore exact, and no comparison in this document
 wraps.
