@@ -319,6 +319,7 @@ class szp_test_catalog;
         szp_test_readback_throughput test = new(env);
         return test;
       end
+      "gross_near_end_frees": begin szp_test_gross_range test = new(env); return test; end
       default: return null;
     endcase
   endfunction
