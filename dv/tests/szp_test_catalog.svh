@@ -319,6 +319,14 @@ class szp_test_catalog;
         szp_test_readback_throughput test = new(env);
         return test;
       end
+      "net_limit_far_toward": begin
+        szp_test_net_range test = new(env, 0);
+        return test;
+      end
+      "net_limit_far_toward_sell": begin
+        szp_test_net_range test = new(env, 1);
+        return test;
+      end
       default: return null;
     endcase
   endfunction
