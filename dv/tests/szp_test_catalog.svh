@@ -320,6 +320,14 @@ class szp_test_catalog;
         return test;
       end
       "gross_near_end_frees": begin szp_test_gross_range test = new(env); return test; end
+      "net_limit_far_toward": begin
+        szp_test_net_range test = new(env, 0);
+        return test;
+      end
+      "net_limit_far_toward_sell": begin
+        szp_test_net_range test = new(env, 1);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

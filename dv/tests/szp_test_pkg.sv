@@ -33,5 +33,6 @@ package szp_test_pkg;
   `include "szp_test_held_commands.svh"
   `include "szp_test_entry_ends.svh"
   `include "szp_test_gross_range.svh"
+  `include "szp_test_net_range.svh"
   `include "szp_test_catalog.svh"
 endpackage
