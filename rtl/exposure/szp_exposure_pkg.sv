@@ -26,6 +26,14 @@ package szp_exposure_pkg;
   localparam qty_t POSITION_MAX = qty_t'({1'b0, {(POSITION_W - 1) {1'b1}}});
   localparam qty_t POSITION_MIN = ~POSITION_MAX;
 
+  // Every fill notional is below 2^FILL_W. The narrow proof ledger assumes its fills below
+  // an eighth of its range, which keeps the margins of the end tests. Only the exposure proof
+  // harness reads it.
+  // verilator lint_off UNUSEDPARAM
+  localparam int unsigned FILL_W = (LEDGER_NOTIONAL_W > NOTIONAL_W) ? NOTIONAL_W - 1
+      : LEDGER_NOTIONAL_W - 3;
+  // verilator lint_on UNUSEDPARAM
+
   // Whether a sum sits at its upper or lower end
   typedef struct packed {
     logic high;
