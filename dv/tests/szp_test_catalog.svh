@@ -315,6 +315,10 @@ class szp_test_catalog;
         szp_test_entry_end_freed test = new(env);
         return test;
       end
+      "open_totals_wrap": begin
+        szp_test_open_totals_wrap test = new(env);
+        return test;
+      end
       "readback_throughput": begin
         szp_test_readback_throughput test = new(env);
         return test;

@@ -32,5 +32,6 @@ package szp_test_pkg;
   `include "szp_test_kill_commits.svh"
   `include "szp_test_held_commands.svh"
   `include "szp_test_entry_ends.svh"
+  `include "szp_test_open_totals.svh"
   `include "szp_test_catalog.svh"
 endpackage
