@@ -675,7 +675,7 @@ fit, smallest first.
      - no table
    * - ``szp_decision``
      - as instantiated
-     - 5,499 with 9 macros
+     - 5,464 with 9 macros
      - no size parameter
    * - ``szp_issue``
      - one session
@@ -683,7 +683,7 @@ fit, smallest first.
      - the small build's sizes
    * - ``szp_rate``
      - one session, 256 accounts
-     - 19,002 with 6 macros
+     - 19,681 with 6 macros
      - the small build's sizes
    * - ``szp_egress``
      - as instantiated
@@ -733,12 +733,13 @@ The exposure unit has no layout size.
 The floorplan is sized at 40 % utilization of the synthesized area. The die
 edge holds about 10 pins per um on M4 and M5, so a unit with many port bits
 for its area needs a larger die. The issue unit (2,348 port bits) runs at 25 %
-and the kill sweep (9,260 port bits) at 9 %. The configuration and audit units
-run at 30 %, because at 40 % detailed placement left 6 cells of the
-configuration unit unplaced and 262 hold buffers of the audit unit after
-clock tree synthesis. A first issue run at 40 %, when the unit had 2,128
-pins, stopped in pin placement with 1,912 pin positions. The decision's 2,825
-port bits just fit on its edge at 40 %.
+and the kill sweep (9,260 port bits) at 9 %. The decision runs at 35 %,
+because the slot interface's read-ahead ports brought it to 3,072 pins, and
+pin placement at 40 % found only 3,004 positions on its edge. The
+configuration and audit units run at 30 %, because at 40 % detailed placement
+left 6 cells of the configuration unit unplaced and 262 hold buffers of the
+audit unit after clock tree synthesis. A first issue run at 40 %, when the
+unit had 2,128 pins, stopped in pin placement with 1,912 pin positions.
 
 The SDC measures every port delay from the clock at one of the unit's own
 registers (``-reference_pin``), because a neighbouring unit's registers hang on
@@ -763,10 +764,10 @@ route. The port hold budget of the SDC is the same at either margin.
 extracted wires, counts the nets without a wire and reads the router's DRC
 count, and it fails the target on any unrouted net, any DRC violation, any
 negative slack or any missing figure. The run time is the sum of the flow's
-stage times, on a machine shared with other jobs (a load of 5 to 30 on 8
+stage times, on a machine shared with other jobs (a load of 4 to 30 on 8
 cores). The table gives the runs with ``make pnr UNIT=<module> PNR_CORES=2``,
 with slack in ps and area in um^2. The framer and issue runs are of commit
-28565c8. Only the hold slack at BC of the egress run was kept.
+28565c8, and the decision, rate and egress runs are of commit 3cc2e84.
 
 .. list-table::
    :header-rows: 1
@@ -792,14 +793,14 @@ with slack in ps and area in um^2. The framer and issue runs are of commit
      - 23 min
      - passed
    * - ``szp_decision``
-     - 11,985
-     - 2,414.3
+     - 12,344
+     - 2,444.1
      - 9
-     - +1,154.7 / +1,520.5
-     - +50.0 / +16.9
-     - 0 of 12,660
+     - +1,159.4 / +1,456.3
+     - +54.6 / +19.3
+     - 0 of 12,925
      - 0
-     - 120 min
+     - 53 min
      - passed
    * - ``szp_issue``
      - 9,305
@@ -812,28 +813,30 @@ with slack in ps and area in um^2. The framer and issue runs are of commit
      - 17 min
      - passed
    * - ``szp_rate``
-     - 20,692
-     - 4,853.3
+     - 21,712
+     - 4,950.6
      - 6
-     - +392.2 / +950.5
-     - +50.2 / +27.1
-     - 0 of 19,621
+     - +435.5 / +1,131.1
+     - +51.7 / +21.3
+     - 0 of 20,615
      - 0
-     - 128 min
+     - 73 min
      - passed
    * - ``szp_egress``
-     - not recorded
-     - not recorded
+     - 29,043
+     - 3,915.1
      - 0
-     - not recorded
-     - not recorded / +20.8
+     - +692.8 / +1,091.8
+     - +104.0 / +20.8
+     - 0 of 28,354
      - 0
-     - 0
-     - not recorded
+     - 65 min
      - passed
 
 The runs that did not pass stopped in the flow, so they have no routed
-figures.
+figures. The decision's run at 40 % on commit 3cc2e84 stopped in pin placement
+after 1 min (PPL-0024, 3,072 pins for 3,004 positions), and the run in the
+table is its second attempt at 35 %.
 
 .. list-table::
    :header-rows: 1
@@ -868,11 +871,16 @@ audit nor kill sweep sources.
 
 Hold repair placed 2,470 buffers in the framer during clock tree synthesis and
 none after global route, and the routed framer keeps 25.7 ps at BC. The
-decision took 4,006 and 57 hold buffers and keeps 16.9 ps at BC, the issue
-unit 1,480 and 70 and keeps 14.9 ps, and the rate unit 819 and none. The runs
-peaked at 5.9 GB (framer), 3.6 GB (decision), 3.6 GB (issue) and 7.6 GB
-(rate). The framer and issue ran one after the other beside the large
-synthesis and other jobs.
+decision took 4,198 and 127 hold buffers and keeps 19.3 ps at BC, the issue
+unit 1,480 and 70 and keeps 14.9 ps, the rate unit 632 and 383 and keeps
+21.3 ps, and the egress unit 562 and 7 and keeps 20.8 ps. The runs peaked at
+5.9 GB (framer), 4.2 GB (decision), 3.6 GB (issue), 7.8 GB (rate) and 9.2 GB
+(egress). The framer and issue ran one after the other beside the large
+synthesis and other jobs. The decision and rate ran side by side and the
+egress beside the end of the rate run. Large and small synthesis runs, their
+block timing and proofs shared the machine at a load of 4 to 16, and while the
+egress routed, the block timing held 16.6 GB and the memory was full, with up
+to 9 GB in swap.
 
 ``make gate-sim UNIT=<module>`` runs the unit's synthesized netlist in Icarus
 Verilog with the platform's cell models, from unknown values through reset,
@@ -922,15 +930,15 @@ step of a unit's layout run is done.
    * - ``szp_decision``
      - passed
      - passed
-     - earlier, same decision sources
+     - commit 3cc2e84
    * - ``szp_rate``
      - passed
      - passed
-     - earlier, before the limit read ports gained the read-ahead signals
+     - commit 3cc2e84
    * - ``szp_egress``
      - passed
      - passed
-     - earlier, same egress sources
+     - commit 3cc2e84
    * - ``szp_config``
      - passed
      - passed
@@ -945,7 +953,11 @@ The kill sweep's ``make gate-sim`` ran its layout netlist at 16 accounts and
 1,024 handles, and compared 252,812 of 254,016 output bits over 4,000 cycles
 with no mismatch. Its ``make gate-test`` takes the netlist at the small
 build's sizes. The framer's ``make gate-sim`` compared 2,019,240 of 2,036,160
-output bits and the issue unit's 4,705,344 of 4,717,440, with no mismatch. The RTL of the configuration unit changed its
+output bits and the issue unit's 4,705,344 of 4,717,440, with no mismatch.
+The decision's compared 3,249,768 of 3,249,792, the rate unit's (one session,
+256 accounts) 1,052,352 of 1,052,352 and the egress unit's 605,760 of
+612,864, with no mismatch. The RTL changed the egress outputs 1,881 times in
+those 4,000 cycles. The RTL of the configuration unit changed its
 outputs only 3 times in the 4,000 random cycles of ``make gate-sim``, so that
 compare shows little beyond reset. The epoch checker bound to ``szp_gate``
 probes inside ``u_config``, so ``make gate-test UNIT=szp_config`` leaves it

@@ -85,7 +85,10 @@ export HOLD_SLACK_MARGIN    = 25
 # unit's 66 macros left 6 cells that detailed placement could not legalize at
 # 40 %, so it gets 30 %. The audit unit's hold repair after clock tree
 # synthesis left 262 of its hold buffers unplaced at 40 %, so it gets 30 % too.
+# The decision gained the slot interface's read-ahead ports, and at 40 % pin
+# placement found 3,004 positions for its 3,072 pins, so it gets 35 %.
 UNIT_UTILIZATION_szp_issue      = 25
+UNIT_UTILIZATION_szp_decision   = 35
 UNIT_UTILIZATION_szp_kill_sweep = 9
 UNIT_UTILIZATION_szp_config     = 30
 UNIT_UTILIZATION_szp_audit      = 30
