@@ -538,8 +538,15 @@ same way against the tree just before them.
 
 The worst new endpoints are the order lane's position end tests at S+8, with
 +126.4 ps from ``exe_ai_write_valid``. The 400 worst endpoints of the run,
-down to +192.6 ps, are all in the order lane. The large build's unit has not
-been timed with the ends.
+down to +192.6 ps, are all in the order lane.
+
+With the exact compares (see Compares without wrap) the unit was timed in
+``make synth-units-small`` and ``make synth-large``, each from its build's
+elaboration. The small unit maps to 315,395 cells and 1,188 macros and has
++156.6 ps after buffering, and the large unit maps to 614,613 cells and 9,792
+macros and has +108.2 ps, with no failing endpoint in either. The large
+unit's worst path runs from ``exe_ai_write_valid`` into the position check at
+S+8, and its next from ``order_ctx.sell`` into the reservation sums.
 
 Sums at their ends
 ~~~~~~~~~~~~~~~~~~
@@ -2570,6 +2577,6 @@ those of the COID table's location table. Its address still comes from the
 delete at L. The slot RAM figures were read per RAM in OpenROAD from the same
 netlist after the same ``repair_design``, a query that no make target runs.
 In ``make synth-large`` the large lookup's worst read address and read enable
-are 1,611.2 ps and 1,548.2 ps against the 810 ps it needs, the order table's
-1,642.8 ps and 1,492.6 ps against 1,890 ps, and the exposure unit's 1,687.1 ps
-and 1,419.7 ps against 1,610 ps, each the worst over every tile of the unit.
+are 1,631.3 ps and 1,549.2 ps against the 810 ps it needs, the order table's
+1,642.8 ps and 1,492.0 ps against 1,890 ps, and the exposure unit's 1,684.8 ps
+and 1,258.2 ps against 1,610 ps, each the worst over every tile of the unit.

@@ -486,6 +486,13 @@ fixes, and the three invariants below.
      - ``static_rejects``, ``reference_prices``
    * - Reasons 28 to 34, risk-reducing orders, lowered limits
      - ``exposure_rejects``, ``lowered_limits``, ``same_slot_fill_limits``
+   * - Sums at their ends, and the exposure compares over their whole
+       range: NET beyond 2^102 toward the order's side, AB and AS above
+       2^103, G near its end with frees in the slot one ahead and in the
+       order's own slot, the open notional's running totals past 2^104
+     - ``net_notional_ends``, ``entry_gross_ends``, ``entry_end_freed``,
+       ``net_limit_far_toward``, ``net_limit_far_toward_sell``,
+       ``gross_near_end_frees_large``, ``open_totals_wrap``
    * - Reason 35
      - ``table_capacity``, ``table_capacity_small``, ``fill_after_cancel``
    * - Reason 36
@@ -1002,15 +1009,15 @@ planting three faults in copies of it (an index compare off by one, a table
 write pulse dropped and a hold level of 3), each of which a test or an
 assertion caught.
 
-``make synth-large`` ran on commit 123b7f0, the first tree whose block and
-unit constraints have separate minimum and maximum port delays. The static,
-exposure, order table, lookup, framer and issue sources of this tree are
-later than that commit. It elaborated the build in 299 s, synthesized the 28
-units three at a time and timed the block in OpenSTA (setup 729 s, hold
-372 s), about two hours in all. The block's reports were then taken again
-from the same netlists with ``make synth-large SYNTH_FLAGS=--block-only`` and
-the scripts of commit 6f95448, which add the port and register hold sets. Both runs gave the same
-setup and whole-block hold figures.
+``make synth-large`` ran on this tree's sources. Its units other than the
+exposure unit were synthesized from commit 3cc2e84, whose sources differ from
+this tree's only in ``rtl/exposure``, and the RTLIL of each of those units in
+the two elaborations is the same apart from Yosys's cell numbering. The
+exposure unit was synthesized from the elaboration of commit 8ce01b1, whose
+RTL is this tree's, and the block was then timed from the 28 unit netlists
+and that elaboration's glue with ``SYNTH_FLAGS=--keep-done`` (setup 823 s,
+hold 818 s). The large elaboration took 210 s alone and 783 s beside other
+jobs, and the units ran three at a time on a machine loaded by the layouts.
 
 .. list-table::
    :header-rows: 1
@@ -1020,24 +1027,24 @@ setup and whole-block hold figures.
      - Failing endpoints
      - Worst path
    * - Block setup, slow corner
-     - +100.3 ps
+     - +128.1 ps
      - 0
-     - inside ``u_exec`` (``ex`` to ``ex``)
+     - inside ``u_exec`` (``ex`` to ``link.exec_fwd``)
    * - Setup between units
-     - +239.7 ps
+     - +199.6 ps
      - 0
      - ``u_lookup`` to ``u_exposure``
    * - Block hold, fast corner
      - -38.9 ps
-     - 1,600
+     - 1,603
      - ``u_audit`` to ``m_aud_tdata``
    * - Hold from the input ports
-     - +62.2 ps
+     - +68.8 ps
      - 0
-     - ``s_ref_tlast`` to ``s_ref_tready``
+     - ``s_axil_awvalid`` to ``s_axil_awready``
    * - Hold to the output ports
      - -38.9 ps
-     - 1,600
+     - 1,603
      - ``u_audit`` to ``m_aud_tdata``
    * - Hold between registers
      - +9.4 ps
@@ -1091,12 +1098,48 @@ slack of each output that misses.
      - -12.5 ps
    * - ``s_ref_tready``
      - 1
-     - -3.2 ps
+     - -17.4 ps
+   * - ``s_exe_tready``, ``s_ord_tready``
+     - 2 and 1
+     - -1.9 and -2.3 ps
 
-The other outputs meet, ``s_exe_tready`` by 0.4 ps and ``s_ord_tready`` by
-1.8 ps. ``make synth-units-small`` was not run on this tree. Its last run
-(-52.1 ps on 3 endpoints inside ``u_exec``, +92.3 ps between units) was made
-on an earlier tree under a single delay per port.
+``make synth-units-small`` ran on the same sources in the same way: its
+units other than the exposure unit from commit 3cc2e84, the exposure unit
+from commit 8ce01b1, and the block with ``SYNTH_FLAGS=--keep-done`` (setup
+401 s, hold 276 s). Every unit meets after buffering, the worst being
+``u_lookup`` with +22.6 ps and the exposure unit with +156.6 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set, small build
+     - Worst slack
+     - Failing endpoints
+     - Worst path
+   * - Block setup, slow corner
+     - +35.0 ps
+     - 0
+     - inside ``u_order_table`` (notional product)
+   * - Setup between units
+     - +255.1 ps
+     - 0
+     - ``u_lookup`` to ``u_exposure``
+   * - Block hold, fast corner
+     - -38.9 ps
+     - 1,205
+     - ``u_audit`` to ``m_aud_tdata``
+   * - Hold from the input ports
+     - +57.8 ps
+     - 0
+     - ``s_axil_awvalid`` to ``s_axil_awready``
+   * - Hold to the output ports
+     - -38.9 ps
+     - 1,205
+     - ``u_audit`` to ``m_aud_tdata``
+   * - Hold between registers
+     - +9.4 ps
+     - 0
+     - inside ``u_audit`` and ``u_decision`` (carry RAM write address)
 
 .. list-table::
    :header-rows: 1
@@ -1114,17 +1157,17 @@ on an earlier tree under a single delay per port.
      - +78.7 ps
      - 1,642.8 / 1,492.0 ps, needs 1,890 ps
    * - ``szp_exposure``
-     - 602,035
+     - 614,613
      - 9,792
-     - 2,797,147
-     - +94.4 ps
-     - 1,696.2 / 804.1 ps, needs 1,610 ps
+     - 2,798,523
+     - +108.2 ps
+     - 1,684.8 / 1,258.2 ps, needs 1,610 ps
    * - ``szp_lookup``
-     - 309,291
+     - 309,403
      - 7,936
-     - 2,237,288
-     - +106.7 ps
-     - 1,667.7 / 1,507.2 ps, needs 810 ps
+     - 2,237,287
+     - +122.5 ps
+     - 1,631.3 / 1,549.2 ps, needs 810 ps
    * - ``szp_kill``
      - 233,519
      - 512
@@ -1132,16 +1175,16 @@ on an earlier tree under a single delay per port.
      - +378.5 ps
      - 1,568.6 / 1,186.7 ps
    * - ``szp_exec``
-     - 96,052
+     - 95,880
      - 0
-     - 13,250
-     - +100.3 ps
+     - 13,256
+     - +128.1 ps
      - no macro
    * - ``szp_static``
-     - 66,807
+     - 66,380
      - 768
-     - 221,465
-     - +755.5 ps
+     - 221,432
+     - +719.4 ps
      -
    * - ``szp_audit``
      - 58,221
@@ -1168,10 +1211,10 @@ on an earlier tree under a single delay per port.
      - +910.3 ps
      -
    * - ``szp_issue``
-     - 19,906
+     - 19,925
      - 0
-     - 2,863
-     - +820.2 ps
+     - 2,870
+     - +759.0 ps
      -
    * - ``szp_egress_cancel``, each of 4
      - 7,302 to 7,389
@@ -1186,10 +1229,10 @@ on an earlier tree under a single delay per port.
      - +947.0 ps
      -
    * - ``szp_framer``, each of 9
-     - 769 to 1,753
+     - 843 to 1,758
      - 0
-     - 132 to 305
-     - +826.8 ps
+     - 136 to 305
+     - +825.5 ps
      -
 
 Every unit meets the clock against its own port budget, with no failing
@@ -1197,13 +1240,9 @@ endpoint.
 
 The read slacks are the worst of each pin kind over every tile of the unit,
 as ``make synth`` prints them, so a unit's figure may come from a smaller
-table than the one whose need is given. The exposure unit's worst read
-enable is that of the order tag table (``u_ledger.u_order_tag``), on a path
-from its port ``lookup.exe_ai_write_valid`` timed against a quarter of the
-period. The per-unit netlists are flattened apart from the RAM register
+table than the one whose need is given. The per-unit netlists are flattened apart from the RAM register
 copies, so no unit's largest submodules are reported. The large order
-table's Yosys pass took 4,427 s, the exposure unit's 3,402 s and the lookup's
-2,979 s.
+table's Yosys pass took 4,499 s and the exposure unit's 3,043 s.
 
 Known issues
 ------------
@@ -1217,7 +1256,8 @@ Targets and timing
   Tk+6,175 against Tk+6,000. A gate cancel is six beats, so 1,000 gate cancels
   on one ``m_ord`` need 6,000 cycles by themselves. Spread over four sessions
   the same kill ends at Tk+1,675 (``mass_cancel_spread``).
-* Before layout the large block misses hold at 1,600 output bits, by up to
+* Before layout the large block misses hold at 1,603 output bits (the small
+  block at 1,205), by up to
   38.9 ps, so ``make synth-large`` fails. Results of this tree lists each
   output. A registered output such as ``m_aud_tdata`` reaches its port 61.1 ps
   after the clock at the fast corner, through its flop and port buffer,
@@ -1227,19 +1267,15 @@ Targets and timing
   ``m_rsp`` and the ``tready`` outputs, pass hold at BC. The audit and
   configuration units, which drive ``m_aud``, ``s_axil`` and ``irq``, have no
   passed layout, so their outputs are not shown to hold.
-* The small build's whole block missed by 52.1 ps on 3 endpoints inside the
-  execution lane in its last run, on an earlier tree with a single delay per
-  port, and it was not run again. The large block meets with +100.3 ps on
-  the same lane, and the lane alone met with +67.8 ps in another small run,
-  so its margin is within the spread of mapping.
 * A tiled RAM's read address and read enable must keep a slack after
   buffering of at least the wire delay across its tiles (Read address timing
   in the design description). The large lookup meets its 810 ps with
-  1,507.2 ps, but the order table has 1,492.0 ps against 1,890 ps and the
-  exposure unit 804.1 ps against 1,610 ps. The exposure figure is the read
-  enable of the order tag table, which follows the port
-  ``lookup.exe_ai_write_valid`` in the same cycle. The order table figure is
-  the worst read enable of the whole unit, which includes tables still read
+  1,549.2 ps, but the order table has 1,492.0 ps against 1,890 ps and the
+  exposure unit 1,258.2 ps against 1,610 ps. In the last run traced per
+  table, the exposure figure was the read enable of the order tag table,
+  which follows the port ``lookup.exe_ai_write_valid`` in the same cycle, and
+  this tree's run was not traced. The order table figure is the worst read
+  enable of the whole unit, which includes tables still read
   with an address formed at S or L, such as the execution lane's read. No
   per-table figure was taken for the order table.
 * ``.ci/run`` takes 2,740 s on two cores against the 30-minute aim. An
@@ -1329,16 +1365,6 @@ Testbench
 Ledger sums
 ~~~~~~~~~~~
 
-* The exposure unit forms the net and gross compares in 104 bits. An open
-  notional AB or AS of 2^102 or more can wrap them, and an order can then
-  pass a net or gross limit that it breaches. Only risk-reducing orders
-  accepted while NET lies beyond about -2^102 (for buys) or 2^102 (for sells)
-  can build such an open notional, which takes over 100 orders of the
-  largest notional against a position of at least 2^39 units.
-* A G within 2^96 of its end fails ``GROSS_LIMIT`` even when the reports one
-  ahead and in the order's own slot free entries that bring it below the
-  limit, because the order lane cannot tell that case from a G that reaches
-  its end. The order is refused where the specification accepts it.
 * P reaches an end of its range only after 2^31 fills, so no top-level test
   takes it there. The exposure unit tests start from a ledger row near an end
   (``exposure_saturate``), and the reference model keeps the rule.

@@ -65,8 +65,7 @@ ASAP7 platform (`FLOW_HOME`), and `make model` needs Debian's `rumur`.
 ## Results
 
 Release 1.0 is not named yet, because the audit, static, configuration and
-kill sweep layouts have not passed and the large build has not been timed on
-this tree's sources.
+kill sweep layouts have not passed.
 
 Measured on a shared 8-core machine. The verification guide (Results of this
 tree) says how each figure was taken and which runs used an earlier tree.
@@ -79,52 +78,48 @@ tree) says how each figure was taken and which runs used an earlier tree.
 | Mass cancel of 1,000 orders | within 6,000 cycles | Tk+1,675 over four sessions, over on one (known issue 1) | `make test` |
 | Open orders, large build | 65,536 | 65,536 | `make test` |
 | Tests | every expect-pass test passes | 290 of 291, the other known issue 1 | `make test` |
-| Proofs | every proof passes | 15 of 15 (known issues 9, 10) | `make formal` |
+| Proofs | every proof passes | 15 of 15 (known issues 7, 8) | `make formal` |
 | RTL coverage | 90 % of lines and branches, every cover point | 98.7 % and 98.8 % in each build, no exclusion, 58 of 58 points | `make coverage` |
 | Mutants | every row killed or waived | 39 of 41 killed, M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
 | Lint and elaboration | clean in both builds | clean | `make lint elab` |
-| CI run | under 120 min, aim 30 | passed in 786 s on eight cores on commit 6979c53; two cores not measured on this tree (known issue 19) | `bash .ci/run` |
-| Clock, large build, whole block | no negative slack at 2,560 ps | +100.3 ps, between units +239.7 ps; hold -38.9 ps at 1,600 output bits before layout, inputs +62.2 ps, registers +9.4 ps (known issues 2, 3) | `make synth-large` |
-| Clock, large build, per unit | no negative slack at 2,560 ps | 28 of 28 units met, worst `u_order_table` +78.7 ps (known issue 3) | `make synth-large` |
-| Clock, small build, whole block | no negative slack at 2,560 ps | -52.1 ps, 3 endpoints in `u_exec`, on an earlier tree (known issue 8) | `make synth-units-small` |
-| Read address margin, large build | wire delay across the tiles | lookup met (1,507.2 ps against 810 ps); order table and exposure short (known issue 4) | `make synth-large` |
-| Layout per unit | routed, no DRC, no negative slack at WC and BC | framer, decision, issue, rate and egress pass (hold at BC +25.7, +16.9, +14.9, +27.1, +20.8 ps); others known issues 5 to 7 | `make pnr` |
-| Gate-level netlists | leave reset known, pass top-level tests | framer, issue, decision, rate, egress, configuration and kill sweep pass `accept_basic` and `kill_account`; framer and issue on this tree's sources | `make gate-sim`, `make gate-test` |
+| CI run | under 120 min, aim 30 | passed in 786 s on eight cores on commit 6979c53; two cores not measured on this tree (known issue 17) | `bash .ci/run` |
+| Clock, large build, whole block | no negative slack at 2,560 ps | +128.1 ps, between units +199.6 ps; hold -38.9 ps at 1,603 output bits before layout, inputs +68.8 ps, registers +9.4 ps (known issue 2) | `make synth-large` |
+| Clock, large build, per unit | no negative slack at 2,560 ps | 28 of 28 units met, worst `u_order_table` +78.7 ps | `make synth-large` |
+| Clock, small build, whole block | no negative slack at 2,560 ps | +35.0 ps, between units +255.1 ps, 16 of 16 units met; hold -38.9 ps at 1,205 output bits before layout (known issue 2) | `make synth-units-small` |
+| Read address margin, large build | wire delay across the tiles | lookup met (1,549.2 ps against 810 ps); order table and exposure short (known issue 3) | `make synth-large` |
+| Layout per unit | routed, no DRC, no negative slack at WC and BC | framer, decision, issue, rate and egress pass on this tree's RTL (hold at BC +25.7, +19.3, +14.9, +21.3, +20.8 ps); others known issues 4 to 6 | `make pnr` |
+| Gate-level netlists | leave reset known, pass top-level tests | framer, issue, decision, rate, egress, configuration and kill sweep pass `accept_basic` and `kill_account`; all but configuration and kill sweep on this tree's sources | `make gate-sim`, `make gate-test` |
 
 ## Known issues
 
 1. `mass_cancel_single` and its large form miss 6,000 cycles, because 1,000 six-beat gate cancels on one `m_ord` need 6,000 cycles by themselves.
-2. Before layout the large block misses hold by up to 38.9 ps at 1,600 registered output bits, because hold buffers are placed only in layout.
-3. The large build was timed on the tree before the collar, side-match, saturating-sum and last-beat-hold changes, because a large run takes over two hours.
-4. Large read-enable margins miss after two attempts: order table 1,492.0 ps of 1,890 ps, exposure 804.1 ps of 1,610 ps, because some reads still form their enable late.
-5. The configuration layout fails detailed placement on one input buffer at 30 % after two attempts (six cells at 40 %), because the legalizer found no site for it; the cause was not traced further.
-6. Audit, static and kill sweep layouts have not passed in one finished run each: unplaced hold buffers, route congestion, detailed route stopped at 20.9 GB.
-7. The lookup, order table and execution lane map to 225,020, 101,777 and 100,595 cells at 512 handles, over the 60,000 cells a layout run takes here.
-8. The small build's block timing (-52.1 ps in `u_exec`) is from an earlier tree with one delay per port, because `make synth-units-small` was not rerun.
-9. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
-10. Epoch reads are proven to 26 cycles, short of the 36 that a read after a second commit needs, because deeper runs did not finish.
-11. The bounds behind the `CAPACITY_POSITIONS` and `CAPACITY_COID` free outcomes are argued and not proven, so their checks are weak under busy traffic.
-12. The order lane's write at L assumes that both lanes' copies of the order agree, which assertions check in simulation but no proof covers.
-13. The kill sweep's bound on each block read is argued after its added stage and not proven. The checker's tighter bound held in every test.
-14. `coid_stash` has no large form, because keys that share both rows of the large COID table take about 2^28 hashes each.
-15. After a gate cancel dropped at L, `s_ord` stalls are checked to a bound, because the specification gives that block read only by its bound.
-16. The `s_exe` hold check counts a gate cancel dropped at L only up to its ruling record's slot, because such a gate cancel shows no slot.
-17. The scoreboard's idle `m_aud` window and its handling of stalls pending at a reset are testbench margins, not figures of the specification.
-18. The reset and register refusal tests have no large-build form, because each large test spends about 12 CPU seconds clearing handles.
-19. Two-core CI took 2,740 s on an earlier tree against the 30-minute aim after two attempts, and was not measured on this tree, because large-build tests simulate slowly and builds take half the CPU.
-20. A venue that refuses forever gets one gate cancel per refusal, because a limit would leave a live order under a kill without a cancel.
-21. A `COMMIT` write while 16 commit records wait is answered SLVERR, because the commit queue holds 16.
-22. Only accepted gate cancels are audited, because a gate cancel dropped at L leaves no output.
-23. Kill releases are refused while a sweep is pending or running, so that a release never lets a new order into a sweep.
-24. An execution-lane audit record carries the epoch in force at its L, because the slot carries no epoch for reports.
-25. A RAM wrapper's staged write can land once at the first edge of reset, because its enable resets from that edge. Tables are cleared afterwards.
-26. A report whose slot comes before its order's ledger stage matches nothing, because forwarding the new order would double every stage; no venue answers that fast.
-27. `config_busy` reaches every framer's `s_tready` through an OR in `u_config`, a path across two units in one cycle, because it was not yet registered.
-28. The two-waiting-updates hold of `s_ref` is tested in the large build only, because one session cannot make two reference updates wait.
-29. The large units' five largest submodules are not reported, because each unit netlist is flattened apart from its RAM register copies.
-30. The net and gross compares can wrap once AB or AS reaches 2^102, because they are formed in 104 bits; only risk-reducing orders against a NET beyond about 2^102 build that.
-31. A G within 2^96 of its end fails `GROSS_LIMIT` even when same-slot frees bring it below the limit, because the order lane cannot tell the two apart.
-32. P reaches an end only in the exposure unit tests, because the top level needs 2^31 fills to take it there.
-33. The testbench accepts a last-beat hold from 32 cycles after a command until the poll that shows it ended, because the ports do not show when the command takes its slot.
-34. The testbench's rule for the L of a dropped gate cancel ignores a slot taken by a held readback, because no test makes the two meet.
-35. A reference price stays with its index across an instrument delete and insert, so software clears it when it reuses an index.
+2. Before layout the large and small blocks miss hold by up to 38.9 ps at 1,603 and 1,205 registered output bits, because hold buffers are placed only in layout.
+3. Large read-enable margins miss after two attempts: order table 1,492.0 ps of 1,890 ps, exposure 1,258.2 ps of 1,610 ps, because some reads still form their enable late.
+4. The configuration layout fails detailed placement on one input buffer at 30 % after two attempts (six cells at 40 %), because the legalizer found no site for it; the cause was not traced further.
+5. Audit, static and kill sweep layouts have not passed in one finished run each: unplaced hold buffers, route congestion, detailed route stopped at 20.9 GB.
+6. The lookup, order table and execution lane map to 225,020, 101,777 and 100,595 cells at 512 handles, over the 60,000 cells a layout run takes here.
+7. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
+8. Epoch reads are proven to 26 cycles, short of the 36 that a read after a second commit needs, because deeper runs did not finish.
+9. The bounds behind the `CAPACITY_POSITIONS` and `CAPACITY_COID` free outcomes are argued and not proven, so their checks are weak under busy traffic.
+10. The order lane's write at L assumes that both lanes' copies of the order agree, which assertions check in simulation but no proof covers.
+11. The kill sweep's bound on each block read is argued after its added stage and not proven. The checker's tighter bound held in every test.
+12. `coid_stash` has no large form, because keys that share both rows of the large COID table take about 2^28 hashes each.
+13. After a gate cancel dropped at L, `s_ord` stalls are checked to a bound, because the specification gives that block read only by its bound.
+14. The `s_exe` hold check counts a gate cancel dropped at L only up to its ruling record's slot, because such a gate cancel shows no slot.
+15. The scoreboard's idle `m_aud` window and its handling of stalls pending at a reset are testbench margins, not figures of the specification.
+16. The reset and register refusal tests have no large-build form, because each large test spends about 12 CPU seconds clearing handles.
+17. Two-core CI took 2,740 s on an earlier tree against the 30-minute aim after two attempts, and was not measured on this tree, because large-build tests simulate slowly and builds take half the CPU.
+18. A venue that refuses forever gets one gate cancel per refusal, because a limit would leave a live order under a kill without a cancel.
+19. A `COMMIT` write while 16 commit records wait is answered SLVERR, because the commit queue holds 16.
+20. Only accepted gate cancels are audited, because a gate cancel dropped at L leaves no output.
+21. Kill releases are refused while a sweep is pending or running, so that a release never lets a new order into a sweep.
+22. An execution-lane audit record carries the epoch in force at its L, because the slot carries no epoch for reports.
+23. A RAM wrapper's staged write can land once at the first edge of reset, because its enable resets from that edge. Tables are cleared afterwards.
+24. A report whose slot comes before its order's ledger stage matches nothing, because forwarding the new order would double every stage; no venue answers that fast.
+25. `config_busy` reaches every framer's `s_tready` through an OR in `u_config`, a path across two units in one cycle, because it was not yet registered.
+26. The two-waiting-updates hold of `s_ref` is tested in the large build only, because one session cannot make two reference updates wait.
+27. The large units' five largest submodules are not reported, because each unit netlist is flattened apart from its RAM register copies.
+28. P reaches an end only in the exposure unit tests, because the top level needs 2^31 fills to take it there.
+29. The testbench accepts a last-beat hold from 32 cycles after a command until the poll that shows it ended, because the ports do not show when the command takes its slot.
+30. The testbench's rule for the L of a dropped gate cancel ignores a slot taken by a held readback, because no test makes the two meet.
+31. A reference price stays with its index across an instrument delete and insert, so software clears it when it reuses an index.
