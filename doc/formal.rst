@@ -33,7 +33,8 @@ reservation task keeps 16 in CI. ``make formal-long`` also runs the proofs
 that reach the whole forwarding window and the staging writes after a commit:
 the three exposure tasks with a 16-bit notional ledger to 22 cycles and the
 epoch reads with a free staging hold to 26 cycles (see Narrow ledger and
-Staging writes after a commit below). A proof listed in ``KNOWN_ISSUES`` of
+Staging writes after a commit below). It also runs ``compare_net_ends`` (see
+Exposure limit compares below). A proof listed in ``KNOWN_ISSUES`` of
 ``run_formal.py`` would be run and reported with its reason without failing the target, and none is listed. You
 can run single proofs with ``--only``, for example
 ``python3 formal/run_formal.py --build-dir build/formal --only epoch_stamp``.
@@ -114,6 +115,20 @@ Proofs
      - ``szp_lookup_freelist`` with ``NUM_HANDLES`` 4
      - ``abc pdr``, unbounded
      - 21 s
+   * - ``compare_open``, ``compare_net``, ``compare_gross``,
+       ``compare_wrap``, ``compare_step``, ``compare_reduce``,
+       ``compare_sign``
+     - the limit compare functions of ``szp_exposure_pkg`` at full width
+     - ``smtbmc`` with bitwuzla, unbounded
+     - 1 s to 15 s each
+   * - ``compare_wrap_edge``
+     - the same
+     - ``smtbmc`` with bitwuzla, a cover of depth 1
+     - 1 s
+   * - ``compare_net_ends``
+     - the same
+     - ``smtbmc`` with bitwuzla, unbounded (``make formal-long``)
+     - 245 s
 
 The times are from one run of ``make formal`` on cores 0 to 5 of a shared
 8-core machine at a load average of about 20, with two proofs side by side.
@@ -127,6 +142,10 @@ average of about 30. After the ends of NET were added, single runs of
 ``exposure_order``, ``exposure_release_15``, ``exposure_net_15`` and
 ``exposure_net_narrow`` passed in 103 s, 40 s, 43 s and 433 s at a load
 average of about 14. The other exposure tasks have not been run since.
+The compare tasks were timed in a later run of ``make formal``, at a load
+average of about 3, that passed all 23 proofs in 233 s (``exposure_order``
+115 s, ``exposure_release_15`` 52 s and ``exposure_net_15`` 45 s).
+``compare_net_ends`` passed in 245 s in a single run with ``--long --only``.
 
 FIFO
 ~~~~
@@ -332,6 +351,145 @@ slots ahead (``view_q[READ_STAGE] <= '0`` in ``szp_exposure_view``).
 ``order_16`` fails in cycle 20, a counterexample 21 cycles deep, on the
 written reserved notional. Cycles up to 19 pass, so no bound below 21 cycles
 catches this fault.
+
+Exposure limit compares
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The order lane forms each limit check at stage 8 as one carry-save sum in
+``COMPARE_W`` (108) bits, reduced by ``wreduce`` and, for the gross check with
+the entry after the slot's own report, one more ``waccumulate``. ``wflags``
+turns the sum into registered 12-bit chunk flags, and ``wpositive`` takes its
+sign at stage 9. A check fails when the sum is above zero. The harness
+``formal/szp_exposure_compare_formal.sv`` proves that this is exactly the test
+of the interface specification (Exposure limits) for every input within the
+ranges of its sections Range of the sums and Exposure limits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Range
+   * - NET, and the entry net notional before and after each report
+     - -2^103 to 2^103 - 1
+   * - G
+     - 0 to 2^104 - 1
+   * - Reserved and released totals of each side
+     - Any 104-bit values whose difference modulo 2^104, the open notional,
+       is below 2^104 - 2^96
+   * - N, and the reservations, releases and fills of the slot one ahead and
+       of the order's own slot
+     - 0 to 2^96 - 1
+   * - Limits
+     - 0 to 2^96 - 1
+
+Every enable and side bit is free, and each side of the ledger has its own
+deltas, which covers every combination of accepts and reports that the lane
+forms at stage 8. The harness builds the operands with the package's own
+functions, in the slots that ``szp_exposure_order_math`` gives them, so a
+change to those lists must be made in the harness as well. Beside each operand
+it places the term of the specification's sum that the operand stands for,
+computed in 128-bit signed arithmetic. For the two totals of a side these
+terms are the reserved total and the open notional less the reserved total,
+where the open notional comes from a full compare of the two totals. In the
+table, AB and AS are the open notional of their side plus the reservation of
+the slot one ahead, less the releases of the slot one ahead and of the slot's
+own report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Proven
+   * - ``open``
+     - For AB + N - ``open_buy`` and AS + N - ``open_sell``, every operand
+       equals its term modulo 2^108, and the sum of the terms lies within
+       -2^107 and 2^107 - 1
+   * - ``net``
+     - The same for NET + AB + N - ``net_long`` and AS + N - NET -
+       ``net_short``, where NET includes the fills of the slot one ahead and
+       of the order's own slot, and for the two tests of NET against the end
+       away from the order's side
+   * - ``gross``
+     - The same for G + AB + AS + N - ``gross``, with the absolute entry net
+       notional after the report one ahead added and those before both
+       reports subtracted, without and with the entry after the slot's own
+       report
+   * - ``wrap``
+     - ``wunsigned`` of the reserved total plus ``wreleased`` of the released
+       total, as ``open_wrapped`` sets it, is exactly the open notional
+   * - ``wrap_edge``
+     - A cover that reaches a wrong open notional just outside the bound
+   * - ``step``
+     - One ``wcompress`` or ``waccumulate`` step keeps the sum of its three
+       rows and its carry-in modulo 2^108
+   * - ``reduce``
+     - ``wreduce`` gives the sum of its operands modulo 2^108 when at most
+       one operand is nonzero
+   * - ``sign``
+     - ``wpositive`` of the flags that ``wflags`` registered from any
+       carry-save value is high exactly when that value, read as a signed
+       108-bit number, is above zero
+   * - ``net_ends``
+     - The end test's sum is above zero exactly when NET after the fills is
+       at or below -2^103 for a buy, or at or above 2^103 - 1 for a sell
+
+Together these give the specification's test. By the check tasks, the
+operands of a check add up modulo 2^108 to the exact sum of the
+specification, and because that sum lies within the 108-bit signed range, the
+lane's sum read as signed is the exact sum. Each step of ``wreduce`` reads
+three rows that no other step reads and writes two new ones, and the last
+step writes the result, so by the step task the result keeps the sum of all
+operands. The reduce task checks that row schedule in the tool, because an
+operand that is dropped or counted twice gives a wrong sum when it is the only
+one that is nonzero. By the sign task, ``wpositive`` then fails the check
+exactly when that sum is above zero.
+
+The wrap task holds for an open notional up to and including 2^104 - 2^96, one
+value beyond the specification's range. At 2^104 - 2^96 + 1, ``wrap_edge``
+reaches a released total whose top byte equals that of the reserved total
+although the difference wrapped, so the bound cannot be raised.
+
+The proof is split this way because the solver does not finish the chain
+whole. A task that compared the flags of the open check, through ``wreduce``,
+``wflags`` and ``wpositive``, with the exact test had no answer after 15
+minutes. ``wreduce`` against a plain sum in 108 bits passed in 24 s with 3
+operands nonzero, but did not finish within 7 minutes with 5 or 7 and within
+10 minutes with all 16, nor with all 16 at a 16-bit ledger (24 bits). A plain
+sum of the lane's operands against the reference sum took 41 s for the open
+check and did not finish within 10 minutes for the net and gross checks, so
+the tasks compare term by term. ``net_ends`` adds the same terms in another
+order and takes about 4 minutes, so it runs in ``make formal-long``.
+
+The tasks are in ``formal/szp_exposure_compare.sby``, and each of those in
+``make formal`` takes 1 to 15 s. You can run one with
+``sby -f szp_exposure_compare.sby reduce`` in ``formal/``.
+
+The tasks were shown to fail on copies of ``szp_exposure_pkg`` outside the
+tree, each with one deliberate test bug:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted bug
+     - Tasks that fail
+   * - ``open_wrapped`` with ``<=`` instead of ``<``
+     - ``open``, ``net``, ``gross`` and ``wrap``
+   * - ``wreleased`` extending with ones whatever the wrap
+     - ``open``, ``net``, ``gross`` and ``wrap``
+   * - ``COMPARE_W`` of 104
+     - ``open``, ``net``, ``gross`` and ``sign``
+   * - the carry-in of every ``wreduce`` step taken from operand 0
+     - ``reduce``
+   * - ``wpositive`` without the carry through chunks of all ones
+     - ``sign``
+
+Every failing task failed in its first step, in 2 s or less, and the other
+proof tasks passed. With a ``COMPARE_W`` of 104 the wrap task still passes,
+because it states the open notional modulo 2^COMPARE_W, and the check tasks
+fail on the range of the sum. The cover of ``wrap_edge`` is not reached with
+the first bug, which is exact at 2^104 - 2^96 + 1 and wrong well inside the
+bound, nor with a ``COMPARE_W`` of 104, where every value is taken modulo
+2^104.
 
 Epochs
 ~~~~~~
@@ -674,6 +832,13 @@ of the 104-bit ledger is not reached, while the 16-bit proof does wrap. For
 the same reason NET reaches its ends only in the 16-bit proof. The
 gross, the positions ledger (the account and instrument pairs) and the
 verdicts are not proven, and the fill multiplier is replaced in the proof.
+
+The limit compares are proven in parts (see Exposure limit compares above).
+That ``wreduce`` keeps the sum of all its operands rests on the step task, the
+reduce task with one operand nonzero and the row schedule as read from the
+RTL. The harness lists the operands as a copy of the order lane's lists, and
+which rows, deltas and accept combination reach them is not part of these
+tasks.
 
 The epoch stamp, the staging hold and the staging tag are proven unbounded,
 but the reads are bounded. With the framers, 20 cycles reach commits in every

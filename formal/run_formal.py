@@ -32,6 +32,14 @@ PROOFS = [
     ("egress_queue_3", "szp_egress_queue.sby", "depth_3", 300),
     ("lookup_freelist_4", "szp_lookup_freelist.sby", "handles_4", 300),
     ("audit_fifo", "szp_audit_fifo.sby", "full", 300),
+    ("compare_open", "szp_exposure_compare.sby", "open", 300),
+    ("compare_net", "szp_exposure_compare.sby", "net", 300),
+    ("compare_gross", "szp_exposure_compare.sby", "gross", 300),
+    ("compare_wrap", "szp_exposure_compare.sby", "wrap", 300),
+    ("compare_wrap_edge", "szp_exposure_compare.sby", "wrap_edge", 300),
+    ("compare_step", "szp_exposure_compare.sby", "step", 300),
+    ("compare_reduce", "szp_exposure_compare.sby", "reduce", 300),
+    ("compare_sign", "szp_exposure_compare.sby", "sign", 300),
 ]
 
 # Proofs too long for CI, run by make formal-long before each release. The
@@ -46,6 +54,7 @@ LONG_PROOFS = [
     ("epoch_reads_hold", "szp_config_reads.sby", "hold_3", 3600),
     ("exposure_release", "szp_exposure.sby", "release", 2400),
     ("exposure_net", "szp_exposure.sby", "net", 1800),
+    ("compare_net_ends", "szp_exposure_compare.sby", "net_ends", 900),
 ]
 
 # Proofs that run and are reported but do not fail the target, each with its reason
@@ -85,10 +94,16 @@ def sby_result(workdir):
     config = (workdir / "config.sby").read_text()
     engine = re.search(r"^\[engines\]\s*\n\s*(.+)$", config, re.M)
     engine = engine.group(1).strip() if engine else "unknown engine"
-    if re.search(r"^mode\s+prove", config, re.M):
+    # Take the last mode and depth, because a task's own options follow the common ones
+    modes = re.findall(r"^mode\s+(\w+)", config, re.M)
+    depths = re.findall(r"^depth\s+(\d+)", config, re.M)
+    mode = modes[-1] if modes else "bmc"
+    depth = depths[-1] if depths else 20
+    if mode == "prove":
         return "PASS", f"unbounded, {engine}"
-    depth = re.search(r"^depth\s+(\d+)", config, re.M)
-    return "PASS", f"bounded, depth {depth.group(1) if depth else 20}, {engine}"
+    if mode == "cover":
+        return "PASS", f"every cover reached within depth {depth}, {engine}"
+    return "PASS", f"bounded, depth {depth}, {engine}"
 
 
 def run_command(command, cwd, timeout=TIMEOUT):
