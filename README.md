@@ -77,12 +77,12 @@ tree) says how each figure was taken and which runs used an earlier tree.
 | First record governed by a commit | completes at Tc+8 | Tc+8 | `make test` |
 | Mass cancel of 1,000 orders | within 6,000 cycles | Tk+1,675 over four sessions, over on one (known issue 1) | `make test` |
 | Open orders, large build | 65,536 | 65,536 | `make test` |
-| Tests | every expect-pass test passes | 290 of 291, the other known issue 1 | `make test` |
-| Proofs | every proof passes | 15 of 15 (known issues 7, 8) | `make formal` |
+| Tests | every expect-pass test passes | 294 of 295, the other known issue 1 | `make test` |
+| Proofs | every proof passes | 23 of 23 (known issues 7, 8) | `make formal` |
 | RTL coverage | 90 % of lines and branches, every cover point | 98.7 % and 98.8 % in each build, no exclusion, 58 of 58 points | `make coverage` |
 | Mutants | every row killed or waived | 39 of 41 killed, M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
 | Lint and elaboration | clean in both builds | clean | `make lint elab` |
-| CI run | under 120 min, aim 30 | passed in 786 s on eight cores on commit 6979c53; two cores not measured on this tree (known issue 17) | `bash .ci/run` |
+| CI run | under 120 min, aim 30 | passed in 1,163 s on eight shared cores on commit e37dc6d; two cores not measured on this tree (known issue 17) | `bash .ci/run` |
 | Clock, large build, whole block | no negative slack at 2,560 ps | +128.1 ps, between units +199.6 ps; hold -38.9 ps at 1,603 output bits before layout, inputs +68.8 ps, registers +9.4 ps (known issue 2) | `make synth-large` |
 | Clock, large build, per unit | no negative slack at 2,560 ps | 28 of 28 units met, worst `u_order_table` +78.7 ps | `make synth-large` |
 | Clock, small build, whole block | no negative slack at 2,560 ps | +35.0 ps, between units +255.1 ps, 16 of 16 units met; hold -38.9 ps at 1,205 output bits before layout (known issue 2) | `make synth-units-small` |
