@@ -65,14 +65,16 @@ SYNTH_FLAGS ?=
 
 synth: $(addprefix synth-units-,$(BUILDS))
 
-synth-units-%:
-	$(PYTHON) scripts/synth.py --build $* --units --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) \
-	  --out $(BUILD)/synth/$*-units
-
-# Synthesize the large build's units SYNTH_PARALLEL at a time, then time the
-# block. A run takes many hours and up to two large units' memory, so it stays
-# outside CI. Start it with nohup and read the log in SYNTH_LARGE_OUT.
+# Synthesize each build's units SYNTH_PARALLEL at a time, then time the
+# block. A large run takes hours and up to two large units' memory, so it
+# stays outside CI. Start it with nohup.
 SYNTH_PARALLEL  ?= 2
+
+synth-units-%:
+	$(PYTHON) scripts/synth.py --build $* --units --parallel $(SYNTH_PARALLEL) \
+	  --threads $(SYNTH_THREADS) $(SYNTH_FLAGS) --out $(BUILD)/synth/$*-units
+
+# Synthesize the large build alone, with its log in SYNTH_LARGE_OUT
 SYNTH_LARGE_OUT ?= $(BUILD)/synth/large-units
 
 synth-large:

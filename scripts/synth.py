@@ -306,14 +306,15 @@ def main():
     return summarize(args, out, repair)
 
 
-def print_timing(label, out, prefix, args):
+def print_timing(label, out, prefix, args, hold_corners):
     totals = read_totals(out / f"{prefix}_totals.txt")
     rows = summary_rows(out / f"{prefix}_summary.txt")
     if "wns" not in totals or not rows:
         return False
     print(f"synth: {label}: clock {CLOCK_PS} ps, worst slack {totals['wns']} ps, "
           f"total negative slack {totals.get('tns', '?')} ps, "
-          f"{totals.get('failing', '?')} failing endpoints", flush=True)
+          f"{totals.get('failing', '?')} failing endpoints, worst hold slack "
+          f"{totals.get('whs', '?')} ps at {hold_corners}", flush=True)
     print(f"synth: {label}: worst paths with bus bits and generate indices folded "
           f"(slack in ps, start, end)")
     for start, end, slack in distinct(rows)[:args.paths]:
@@ -357,15 +358,16 @@ def summarize(args, out, repair):
                       f"{unit_macros:6} macros")
 
     # Report both timings
-    if not print_timing("as mapped, no buffering", out, "timing", args):
+    if not print_timing("as mapped, no buffering", out, "timing", args, "the slow corner"):
         return fail("the timing report holds no worst slack or no path")
     if repair:
         log = (out / "repair.log").read_text(errors="replace") if (out / "repair.log").exists() else ""
         changes = [line.split("] ", 1)[1].rstrip(".") for line in log.splitlines()
                    if line.startswith(("[INFO RSZ-0027]", "[INFO RSZ-0028]", "[INFO RSZ-0038]",
-                                       "[INFO RSZ-0039]"))]
-        print(f"synth: repair_design: {', '.join(changes) or 'no change reported'}")
-        if not print_timing("after repair_design", out, "repaired", args):
+                                       "[INFO RSZ-0039]", "[INFO RSZ-0032]"))]
+        print(f"synth: repair_design and hold repair: {', '.join(changes) or 'no change reported'}")
+        if not print_timing("after repair_design and hold repair", out, "repaired", args,
+                            "either corner"):
             return fail("the repaired timing report holds no worst slack or no path")
 
     # Report the paths from inputs to outputs
@@ -407,7 +409,8 @@ def unit_figures(out):
     cells, area, macros = hierarchy_totals(stat.get("modules", {}), design)
     mapped = read_totals(out / "timing_totals.txt")
     repaired = read_totals(out / "repaired_totals.txt")
-    if any(key not in totals for totals in (mapped, repaired) for key in ("wns", "failing")):
+    if any(key not in totals for totals in (mapped, repaired) for key in ("wns", "failing")) or \
+            "whs" not in repaired:
         return None
     return {"design": design, "cells": cells, "area": area, "macros": macros,
             "mapped": mapped, "repaired": repaired}
@@ -583,18 +586,20 @@ def run_units(args, out, repair, env, root):
             status = 1
             complete = False
             continue
-        if float(figures["repaired"]["wns"]) < 0:
+        if float(figures["repaired"]["wns"]) < 0 or float(figures["repaired"]["whs"]) < 0:
             status = 1
         rows.append(f"{unit['path']:34} {unit['base']:18} {figures['cells']:9} "
                     f"{figures['macros']:6} {figures['area']:11.0f} "
                     f"{figures['mapped']['wns']:>10} {figures['mapped']['failing']:>7} "
-                    f"{figures['repaired']['wns']:>10} {figures['repaired']['failing']:>7}")
+                    f"{figures['repaired']['wns']:>10} {figures['repaired']['failing']:>7} "
+                    f"{figures['repaired']['whs']:>9}")
     header = (f"{'instance':34} {'module':18} {'cells':>9} {'macros':>6} {'area um^2':>11} "
-              f"{'mapped ps':>10} {'failing':>7} {'buffered':>10} {'failing':>7}")
+              f"{'mapped ps':>10} {'failing':>7} {'buffered':>10} {'failing':>7} {'hold ps':>9}")
     table = "\n".join([header] + rows)
     (out / "units.txt").write_text(table + "\n")
     print(f"synth: {args.build} build by unit, worst slack as mapped and after buffering, "
-          f"clock {CLOCK_PS} ps, ports budgeted {UNIT_IO_SHARE:.0%} of the period")
+          f"clock {CLOCK_PS} ps, ports budgeted {UNIT_IO_SHARE:.0%} of the period, and worst "
+          f"hold slack at the fast corner after hold repair")
     print(table, flush=True)
 
     # Time the whole block from the unit netlists and the glue

@@ -1,16 +1,21 @@
-# Gate timing after fanout repair
+# Gate timing after fanout and hold repair
 
 set out $::env(SZP_OUT)
 set handle [open $out/design.txt]
 set design [string trim [read $handle]]
 close $handle
 
-# Load the libraries and the netlist
+# Load the libraries of both corners and the netlist
+# The macros have one Liberty view, which serves both corners.
 foreach lef $::env(SZP_LEFS) {
   read_lef $lef
 }
+define_corners slow fast
 foreach lib [concat $::env(SZP_CELL_LIBS) $::env(SZP_MACRO_LIBS)] {
-  read_liberty $lib
+  read_liberty -corner slow $lib
+}
+foreach lib [concat $::env(SZP_FAST_CELL_LIBS) $::env(SZP_MACRO_LIBS)] {
+  read_liberty -corner fast $lib
 }
 read_verilog $out/netlist.v
 link_design $design
@@ -26,6 +31,15 @@ foreach pattern $::env(SZP_DONT_USE) {
 }
 buffer_ports
 repair_design -pre_placement -verbose
+
+# Repair hold at the fast corner
+# A registered output reaches its port about 60 ps after the clock at the
+# fast corner, short of the 100 ps that the minimum output delay asks, so
+# hold buffers go in here rather than only in layout. Each output bit takes
+# about three, so the buffer budget is the unit's instance count. Repair aims
+# 10 ps above zero so that the block timing, which drives the same port
+# loads, keeps a margin. Setup may not be given up for it.
+repair_timing -hold -hold_margin 10 -max_buffer_percent 100 -verbose
 
 set prefix repaired
 source $::env(SZP_ROOT)/syn/szp_report.tcl

@@ -11,6 +11,8 @@ set report [open $out/${prefix}_totals.txt w]
 puts $report "wns [sta::format_time [sta::worst_slack_cmd max] 1]"
 puts $report "tns [sta::format_time [sta::total_negative_slack_cmd max] 1]"
 puts $report "failing [sta::endpoint_violation_count max]"
+puts $report "whs [sta::format_time [sta::worst_slack_cmd min] 1]"
+puts $report "hold_failing [sta::endpoint_violation_count min]"
 close $report
 
 if {$::env(SZP_UNIT) eq ""} {
