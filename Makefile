@@ -99,12 +99,17 @@ ram-tables:
 
 # Place and route one unit with the stock OpenROAD flow on ASAP7 and check its
 # reports, for example make pnr UNIT=szp_framer. A unit that synthesizes to more
-# than PNR_CELL_LIMIT cells stops after synthesis and fails. Without UNIT, pnr,
-# gate-sim and gate-test run every unit of PNR_UNITS in turn. Needs FLOW_HOME.
+# than PNR_CELL_LIMIT cells stops after synthesis and fails. Without UNIT, pnr
+# runs every layout of PNR_UNITS, PNR_JOBS at a time, and fails if any of them
+# fails; gate-sim and gate-test run every unit of GATE_UNITS in turn. A unit
+# too large for one layout run is laid out by its submodules, which
+# PNR_UNITS lists by module name. Needs FLOW_HOME.
 PNR_UNITS ?= szp_framer szp_decision szp_issue szp_rate szp_egress szp_config szp_kill_sweep
+GATE_UNITS ?= szp_framer szp_decision szp_issue szp_rate szp_egress szp_config szp_kill_sweep
 PNR_CORES ?= 2
+PNR_JOBS ?= 2
 PNR_CELL_LIMIT ?= 40000
-PNR_FLOW   = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
+PNR_FLOW   = $(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) \
   WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) NUM_CORES=$(PNR_CORES)
 PNR_RESULTS = $(abspath $(BUILD))/pnr/$(UNIT)/results/asap7/$(UNIT)/base
 
@@ -127,8 +132,14 @@ GATE_FLOW     = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk UN
   WORK_HOME=$(GATE_WORK) NUM_CORES=$(PNR_CORES) "UNIT_PARAMS_$(UNIT)=$(GATE_PARAMS)"
 
 ifeq ($(UNIT),)
-pnr gate-sim gate-test:
-	status=0; for unit in $(PNR_UNITS); do $(MAKE) $@ UNIT=$$unit || status=1; done; exit $$status
+pnr:
+	$(MAKE) -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS))
+
+pnr-unit-%:
+	$(MAKE) pnr UNIT=$*
+
+gate-sim gate-test:
+	status=0; for unit in $(GATE_UNITS); do $(MAKE) $@ UNIT=$$unit || status=1; done; exit $$status
 else
 pnr:
 	$(if $(FLOW_HOME),,$(error FLOW_HOME is not set))
