@@ -586,9 +586,22 @@ unit to its own file and synthesizes and times each unit in its own process,
 at full size with the RAM macro view and the ASAP7 slow corner. Each unit is
 timed at 2,560 ps with every port given a quarter of the period as its
 maximum delay, as mapped and after OpenROAD's buffering before placement
-(``buffer_ports`` and ``repair_design -pre_placement``). It prints cells, macros and area per unit,
-the worst slack and failing endpoints, and the worst slack of each kind of
-macro pin. ``make ram-tables`` lists every table with its depth, width, ports,
+(``buffer_ports`` and ``repair_design -pre_placement``) and hold repair at
+the fast corner (``repair_timing -hold``, ``syn/szp_repair.tcl``). It prints
+cells, macros and area per unit, the worst setup slack and failing
+endpoints, the worst hold slack, and the worst slack of each kind of macro
+pin. ``make synth`` runs both builds, each with ``SYNTH_PARALLEL`` units at a
+time (two by default).
+
+A registered output reaches its port about 60 ps after the clock at the fast
+corner, and the minimum output delay asks for 100 ps, so every unit output
+needs hold buffers before the block can meet hold. The hold repair of each
+unit run inserts them against the unit's own port budget, which has the
+minimum port delays of the block, and aims at 10 ps of slack. It may not
+give up setup slack for them, and it may add as many buffers as the unit has
+its instances in each of up to two passes, because an output bit takes three to five. The repair sees no wire,
+as nothing is placed yet. A unit fails when its setup or hold slack after
+repair is negative. ``make ram-tables`` lists every table with its depth, width, ports,
 macro and tile count (the RAMs section of the design description).
 
 The same elaboration maps the top-level glue of ``szp_gate`` with every unit
@@ -602,8 +615,9 @@ ports in its own run, have the minimum delays of the layout constraints
 cell libraries and hold with the fast-corner ones, and the macros have a
 single Liberty view that serves both corners. A path between units is timed from
 register to register through the glue, so the unit runs' port budgets play no
-part in it. The glue is timed as mapped, because buffering runs only inside the
-unit runs, and no wire is modeled anywhere before placement.
+part in it. The glue is timed as mapped, because buffering and hold repair
+run only inside the unit runs, and no wire is modeled anywhere before
+placement.
 
 The block run reports six sets of paths, each with its worst slack, its
 failing endpoints and its worst paths.
@@ -914,10 +928,12 @@ the small build's sizes for this target (``GATE_PARAMS_<unit>`` in
 AND2 cells turned into OR2 cells failed ``accept_basic``, where the scoreboard
 found a reject that matched no record.
 
-Without ``UNIT``, ``make pnr``, ``make gate-sim`` and ``make gate-test`` run
-every unit of ``PNR_UNITS`` in turn. Each of the gate targets uses the flow's
-synthesized netlist (``1_2_yosys.v``), so it can run as soon as the synthesis
-step of a unit's layout run is done.
+Without ``UNIT``, ``make pnr`` runs every layout of ``PNR_UNITS``,
+``PNR_JOBS`` at a time (two by default, each on ``PNR_CORES`` cores), goes on
+past a failed layout and fails if any layout failed. ``make gate-sim`` and
+``make gate-test`` run every unit of ``GATE_UNITS`` in turn. Each of the gate
+targets uses the flow's synthesized netlist (``1_2_yosys.v``), so it can run
+as soon as the synthesis step of a unit's layout run is done.
 
 .. list-table::
    :header-rows: 1

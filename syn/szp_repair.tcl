@@ -36,10 +36,15 @@ repair_design -pre_placement -verbose
 # A registered output reaches its port about 60 ps after the clock at the
 # fast corner, short of the 100 ps that the minimum output delay asks, so
 # hold buffers go in here rather than only in layout. Each output bit takes
-# about three, so the buffer budget is the unit's instance count. Repair aims
-# 10 ps above zero so that the block timing, which drives the same port
-# loads, keeps a margin. Setup may not be given up for it.
-repair_timing -hold -hold_margin 10 -max_buffer_percent 100 -verbose
+# three to five, so the buffer budget is the unit's instance count, the most
+# that repair_timing takes. A framer needs more than that, so a second pass
+# goes on from the instance count that the first one left. Repair aims 10 ps
+# above zero so that the block timing, which drives the same port loads,
+# keeps a margin. Setup may not be given up for it.
+if {[catch {repair_timing -hold -hold_margin 10 -max_buffer_percent 100 -verbose} message]} {
+  puts "hold repair stopped ($message), repairing again"
+  repair_timing -hold -hold_margin 10 -max_buffer_percent 100 -verbose
+}
 
 set prefix repaired
 source $::env(SZP_ROOT)/syn/szp_report.tcl
