@@ -12,9 +12,16 @@
 # gate-level tests take a netlist of the small build's sizes instead. The
 # static and audit units are sized as in the small build, and they are not in
 # PNR_UNITS because they map to more than 40,000 cells at any size. Run each of
-# them alone on the machine with PNR_CELL_LIMIT=60000. The lookup, order table
-# and execution lane run at 512 handles and 256 instruments, which keep their
-# stages, their banks and the depth of their hash and forwarding logic.
+# them alone on the machine with PNR_CELL_LIMIT=60000.
+# The lookup, order table, execution lane and exposure unit map to more than
+# 40,000 cells at every size that keeps their stages, banks and the depth of
+# their hash and forwarding logic, so each is laid out by its submodules at
+# the parameters that it gives them at 512 handles, 512 instruments and 256
+# accounts. From 512 instruments and 512 handles every table of the lookup
+# and the order store maps to macros. At 256 instruments the eight slot RAMs
+# of the instrument table have 64 rows and map to flops, which make most of
+# the lookup's cells. The combinational submodules have no clock for the SDC
+# to reference, and they are laid out with their parents only.
 UNIT ?= szp_framer
 
 SZP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
@@ -28,9 +35,21 @@ UNIT_PARAMS_szp_rate       = NUM_SESSIONS 1 NUM_ACCOUNTS 256
 UNIT_PARAMS_szp_static     = NUM_INSTRUMENTS 4096
 UNIT_PARAMS_szp_audit      = NUM_ACCOUNTS 256
 UNIT_PARAMS_szp_config     = NUM_SESSIONS 1 NUM_ACCOUNTS 256 NUM_INSTRUMENTS 4096 NUM_HANDLES 8192
-UNIT_PARAMS_szp_lookup     = NUM_INSTRUMENTS 256 NUM_HANDLES 512
+UNIT_PARAMS_szp_lookup     = NUM_INSTRUMENTS 512 NUM_HANDLES 512
+UNIT_PARAMS_szp_lookup_instr = NUM_INSTRUMENTS 512 INIT_W 10
+UNIT_PARAMS_szp_lookup_coid = NUM_HANDLES 512
+UNIT_PARAMS_szp_lookup_ai  = NUM_HANDLES 512
 UNIT_PARAMS_szp_order_table = NUM_HANDLES 512
+UNIT_PARAMS_szp_order_store = NUM_HANDLES 512
+UNIT_PARAMS_szp_order_free_list = NUM_HANDLES 512
+UNIT_PARAMS_szp_order_notional =
 UNIT_PARAMS_szp_exec       = NUM_HANDLES 512
+UNIT_PARAMS_szp_exposure   = NUM_ACCOUNTS 256 NUM_HANDLES 512
+UNIT_PARAMS_szp_exposure_ledger = NUM_ACCOUNTS 256 NUM_HANDLES 512
+UNIT_PARAMS_szp_exposure_view =
+UNIT_PARAMS_szp_exposure_net =
+UNIT_PARAMS_szp_exposure_fill =
+UNIT_PARAMS_szp_exposure_readback =
 
 GATE_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 256 NUM_HANDLES 8192
 
@@ -92,6 +111,9 @@ UNIT_UTILIZATION_szp_decision   = 35
 UNIT_UTILIZATION_szp_kill_sweep = 9
 UNIT_UTILIZATION_szp_config     = 30
 UNIT_UTILIZATION_szp_audit      = 30
+UNIT_UTILIZATION_szp_order_store = 30
+UNIT_UTILIZATION_szp_exposure_ledger = 30
+UNIT_UTILIZATION_szp_exposure_view = 15
 export CORE_UTILIZATION    ?= $(or $(UNIT_UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
