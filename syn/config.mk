@@ -20,8 +20,8 @@
 # accounts. From 512 instruments and 512 handles every table of the lookup
 # and the order store maps to macros. At 256 instruments the eight slot RAMs
 # of the instrument table have 64 rows and map to flops, which make most of
-# the lookup's cells. The combinational submodules have no clock for the SDC
-# to reference, and they are laid out with their parents only.
+# the lookup's cells. No layout run covers a parent's own pipeline or its
+# combinational submodules, which have no clock for the SDC to reference.
 UNIT ?= szp_framer
 
 SZP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
