@@ -52,6 +52,12 @@ UNIT_PARAMS_szp_exposure_fill =
 UNIT_PARAMS_szp_exposure_readback =
 
 GATE_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 256 NUM_HANDLES 8192
+GATE_PARAMS_szp_lookup_instr = NUM_INSTRUMENTS 4096 INIT_W 14
+GATE_PARAMS_szp_lookup_coid = NUM_HANDLES 8192
+GATE_PARAMS_szp_lookup_ai  = NUM_HANDLES 8192
+GATE_PARAMS_szp_order_store = NUM_HANDLES 8192
+GATE_PARAMS_szp_order_free_list = NUM_HANDLES 8192
+GATE_PARAMS_szp_exposure_ledger = NUM_ACCOUNTS 256 NUM_HANDLES 8192
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(UNIT)
