@@ -6,10 +6,15 @@
 # machine. A unit runs with the small build's parameters where it maps to fewer
 # than about 40,000 cells, because a run of 60,000 cells takes 18 GB and the
 # machine is shared. The framer, decision and egress have no size parameter.
-# The kill sweep with the small build's 256 accounts and 8,192 handles maps to
-# 54,908 cells, so its layout runs with 16 accounts and 1,024 handles,
-# which keep its 16 banks of 32 handles and shorten the walk to two rows. Its
-# gate-level tests take a netlist of the small build's sizes instead. The
+# The kill unit maps to 191,975 cells even at 16 accounts and 1,024 handles,
+# so it is laid out by its submodules. The kill sweep with the small build's
+# 256 accounts and 8,192 handles maps to 54,908 cells and at 16 accounts to
+# 40,167, so its layout runs with 8 accounts and 1,024 handles, which keep its
+# 16 banks of 32 handles and shorten the walk to two rows. Its gate-level
+# tests take a netlist of the small build's sizes instead. The kill verdict
+# runs at the small build's sizes. The ownership summary keeps 16 banks of 32
+# handles at any size and maps to 53,785 cells even at 2 accounts and 512
+# handles, so it has no layout size. The
 # static and audit units are sized as in the small build, and they are not in
 # PNR_UNITS because they map to more than 40,000 cells at any size. Run each of
 # them alone on the machine with PNR_CELL_LIMIT=60000. The lookup, order table
@@ -23,7 +28,8 @@ UNIT_PARAMS_szp_framer     =
 UNIT_PARAMS_szp_egress     =
 UNIT_PARAMS_szp_decision   =
 UNIT_PARAMS_szp_issue      = NUM_SESSIONS 1
-UNIT_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 16 NUM_HANDLES 1024
+UNIT_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 8 NUM_HANDLES 1024
+UNIT_PARAMS_szp_kill_verdict = NUM_SESSIONS 1 NUM_ACCOUNTS 256
 UNIT_PARAMS_szp_rate       = NUM_SESSIONS 1 NUM_ACCOUNTS 256
 UNIT_PARAMS_szp_static     = NUM_INSTRUMENTS 4096
 UNIT_PARAMS_szp_audit      = NUM_ACCOUNTS 256
@@ -79,9 +85,11 @@ export PRE_GLOBAL_ROUTE_TCL = $(SZP_ROOT)/syn/szp_pnr_hold.tcl
 export HOLD_SLACK_MARGIN    = 25
 
 # Size the floorplan
-# The die edge holds about 10 pins per um on M4 and M5. The issue unit and the
-# kill sweep have more port bits than a die at 40 % utilization can place on
-# its edge (2,128 and 9,260), so they get a larger die. The configuration
+# The die edge holds about 10 pins per um on M4 and M5. The issue unit has
+# more port bits than a die at 40 % utilization can place on its edge (2,128),
+# so it gets a larger die, and so does the kill sweep (below). The kill
+# verdict runs at 15 %, so that a row of its four macros fits inside the
+# core with room for rows around it. The configuration
 # unit's 66 macros left 6 cells that detailed placement could not legalize at
 # 40 %, so it gets 30 %. The audit unit's hold repair after clock tree
 # synthesis left 262 of its hold buffers unplaced at 40 %, so it gets 30 % too.
@@ -89,10 +97,35 @@ export HOLD_SLACK_MARGIN    = 25
 # placement found 3,004 positions for its 3,072 pins, so it gets 35 %.
 UNIT_UTILIZATION_szp_issue      = 25
 UNIT_UTILIZATION_szp_decision   = 35
-UNIT_UTILIZATION_szp_kill_sweep = 9
+UNIT_UTILIZATION_szp_kill_sweep = 25
 UNIT_UTILIZATION_szp_config     = 30
 UNIT_UTILIZATION_szp_audit      = 30
+UNIT_UTILIZATION_szp_kill_verdict = 15
 export CORE_UTILIZATION    ?= $(or $(UNIT_UTILIZATION_$(UNIT)),40)
+
+# Place the configuration unit's macros in rows in the middle of the die
+# The macro placer put its 60 tall RAM macros against the die edge, 4 um
+# apart, and pin placement then put most pins in front of a macro or in a gap
+# between two, where no row lies within reach. Detailed placement could not
+# legalize some of their port buffers. In rows 10 um apart in the middle of
+# the core, the macros leave free rows behind every pin.
+UNIT_MACRO_ROWS_szp_config = 620
+UNIT_MACRO_ROWS_szp_kill_verdict = 70
+export MACRO_ROW_WIDTH     = $(UNIT_MACRO_ROWS_$(UNIT))
+export MACRO_GAP_X         = 10
+export MACRO_GAP_Y         = 12
+export MACRO_PLACEMENT_TCL = $(if $(MACRO_ROW_WIDTH),$(SZP_ROOT)/syn/szp_pnr_macro_rows.tcl)
+
+# Place the kill sweep's pins on two more layers
+# Its 8,776 port bits fill the edge of a die at 9 % on M4 and M5 alone, and the
+# detailed route of that die ran past 20 GB. Pins on M6 and M7 as well let
+# the die shrink to 25 %.
+UNIT_PIN_LAYERS_H_szp_kill_sweep = M4 M6
+UNIT_PIN_LAYERS_V_szp_kill_sweep = M5 M7
+ifneq ($(UNIT_PIN_LAYERS_H_$(UNIT)),)
+export IO_PLACER_H         = $(UNIT_PIN_LAYERS_H_$(UNIT))
+export IO_PLACER_V         = $(UNIT_PIN_LAYERS_V_$(UNIT))
+endif
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       ?= 0.60
