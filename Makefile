@@ -101,11 +101,18 @@ ram-tables:
 # reports, for example make pnr UNIT=szp_framer. A unit that synthesizes to more
 # than PNR_CELL_LIMIT cells stops after synthesis and fails. Without UNIT, pnr
 # runs every layout of PNR_UNITS, PNR_JOBS at a time, and fails if any of them
-# fails; gate-sim and gate-test run every unit of GATE_UNITS in turn. A unit
-# too large for one layout run is laid out by its submodules, which
-# PNR_UNITS lists by module name. Needs FLOW_HOME.
-PNR_UNITS ?= szp_framer szp_decision szp_issue szp_rate szp_egress szp_config szp_kill_sweep
-GATE_UNITS ?= szp_framer szp_decision szp_issue szp_rate szp_egress szp_config szp_kill_sweep
+# fails; gate-sim and gate-test run every unit of GATE_UNITS in turn. Every
+# top-level unit has a run of its own, and a unit too large for one layout run
+# is also laid out by its submodules, which PNR_UNITS lists by module name
+# after it. Needs FLOW_HOME.
+PNR_UNITS ?= szp_framer szp_decision szp_issue szp_rate szp_egress szp_egress_cancel szp_config \
+  szp_audit szp_static szp_kill szp_kill_verdict szp_kill_sweep \
+  szp_lookup szp_lookup_instr szp_lookup_coid szp_lookup_ai \
+  szp_order_table szp_order_store szp_order_free_list szp_order_notional szp_exec \
+  szp_exposure szp_exposure_ledger szp_exposure_view szp_exposure_net szp_exposure_fill \
+  szp_exposure_readback
+GATE_UNITS ?= szp_framer szp_decision szp_issue szp_rate szp_egress szp_config szp_kill_verdict \
+  szp_kill_sweep
 PNR_CORES ?= 2
 PNR_JOBS ?= 2
 PNR_CELL_LIMIT ?= 40000

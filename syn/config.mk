@@ -4,37 +4,37 @@
 # Each unit is run on its own, because the whole block (about 975,000 cells as
 # mapped in the small build) is far beyond what the flow routes on this
 # machine. A unit runs with the small build's parameters where it maps to fewer
-# than about 40,000 cells, because a run of 60,000 cells takes 18 GB and the
-# machine is shared. The framer, decision and egress have no size parameter.
-# The kill unit maps to 191,975 cells even at 16 accounts and 1,024 handles,
-# so it is laid out by its submodules. The kill sweep with the small build's
-# 256 accounts and 8,192 handles maps to 54,908 cells and at 16 accounts to
-# 40,167, so its layout runs with 8 accounts and 1,024 handles, which keep its
-# 16 banks of 32 handles and shorten the walk to two rows. Its gate-level
-# tests take a netlist of the small build's sizes instead. The kill verdict
-# runs at the small build's sizes. The ownership summary keeps 16 banks of 32
-# handles at any size and maps to 53,785 cells even at 2 accounts and 512
-# handles, so it has no layout size. The
-# static and audit units are sized as in the small build, and they are not in
-# PNR_UNITS because they map to more than 40,000 cells at any size. Run each of
-# them alone on the machine with PNR_CELL_LIMIT=60000.
-# The lookup, order table, execution lane and exposure unit map to more than
-# 40,000 cells at every size that keeps their stages, banks and the depth of
-# their hash and forwarding logic, so each is laid out by its submodules at
-# the parameters that it gives them at 512 handles, 512 instruments and 256
-# accounts. From 512 instruments and 512 handles every table of the lookup
-# and the order store maps to macros. At 256 instruments the eight slot RAMs
-# of the instrument table have 64 rows and map to flops, which make most of
-# the lookup's cells. No layout run covers a parent's own pipeline or its
-# combinational submodules, which have no clock for the SDC to reference.
+# than 40,000 cells, because a run of 60,000 cells takes 18 GB and the
+# machine is shared. The framer, decision, egress and gate cancel queue have
+# no size parameter. Every top-level unit has a run of its own, and one that
+# maps to more than 40,000 cells at every size that keeps its structure stops
+# there and fails: the audit and static units at the small build's sizes, and
+# the kill unit, lookup, order table, execution lane and exposure unit at the
+# reduced sizes below. Those five are also laid out by their submodules.
+# The kill sweep at 16 accounts maps to 40,167 cells, so it runs with 8
+# accounts and 1,024 handles, which keep its 16 banks of 32 handles and
+# shorten the walk to two rows. Its gate-level tests take a netlist of the
+# small build's sizes instead. The kill verdict runs at the small build's
+# sizes. The ownership summary keeps 16 banks of 32 handles at any size and
+# maps to 53,785 cells even at 2 accounts and 512 handles, so it has no run.
+# The lookup, order table and exposure submodules run at the parameters that
+# their parent gives them at 512 handles, 512 instruments and 256 accounts.
+# From 512 instruments and 512 handles every table of the lookup and the
+# order store maps to macros. At 256 instruments the eight slot RAMs of the
+# instrument table have 64 rows and map to flops. The exposure unit's order
+# and execution arithmetic map to about 128,000 and 77,000 cells, so they run
+# only inside their parent, and so does the execution lane's release logic,
+# which is combinational and gives the SDC no register to reference.
 UNIT ?= szp_framer
 
 SZP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
 UNIT_PARAMS_szp_framer     =
 UNIT_PARAMS_szp_egress     =
+UNIT_PARAMS_szp_egress_cancel =
 UNIT_PARAMS_szp_decision   =
 UNIT_PARAMS_szp_issue      = NUM_SESSIONS 1
+UNIT_PARAMS_szp_kill       = NUM_SESSIONS 1 NUM_ACCOUNTS 16 NUM_HANDLES 1024
 UNIT_PARAMS_szp_kill_sweep = NUM_SESSIONS 1 NUM_ACCOUNTS 8 NUM_HANDLES 1024
 UNIT_PARAMS_szp_kill_verdict = NUM_SESSIONS 1 NUM_ACCOUNTS 256
 UNIT_PARAMS_szp_rate       = NUM_SESSIONS 1 NUM_ACCOUNTS 256
