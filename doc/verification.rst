@@ -675,92 +675,141 @@ part of CI.
 
 The layout flow runs unit by unit, because the whole block maps to about
 975,000 cells in the small build. A layout run here may take up to 40,000
-cells as synthesized (``PNR_CELL_LIMIT``) when it shares the machine, and up
-to 60,000 when it runs alone. ``make pnr UNIT=<module>`` synthesizes the unit
-with the flow, prints its cell and macro count, and stops with a failure when
-the count is over the limit. A unit runs at the small build's sizes where it
-fits and at reduced sizes that keep its logic depth where it does not. The
-sizes are set in ``syn/config.mk``, and ``PNR_UNITS`` lists the units that
-fit, smallest first.
+cells as synthesized (``PNR_CELL_LIMIT``). ``make pnr UNIT=<module>``
+synthesizes the unit with the flow, prints its cell and macro count, and
+stops with a failure when the count is over the limit. A unit runs at the
+small build's sizes where it fits and at reduced sizes that keep its
+structure where that helps. The sizes are set in ``syn/config.mk``.
+``PNR_UNITS`` holds a run for every top-level unit. A unit that maps to more
+than 40,000 cells at every size that keeps its structure keeps its own run,
+which fails at the count, and is also laid out by its submodules, each at
+the parameters that the unit gives it.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Parameters of the layout run
+     - Runs of ``make pnr``
+     - Parameters
      - Cells as synthesized by the flow
-     - Note
    * - ``szp_framer``
-     - as instantiated
+     - whole
+     - as instantiated for an order stream
      - 2,094
-     - no table
    * - ``szp_decision``
-     - as instantiated
-     - 5,464 with 9 macros
+     - whole
      - no size parameter
+     - 5,464 with 9 macros
    * - ``szp_issue``
+     - whole
      - one session
      - 5,778
-     - the small build's sizes
    * - ``szp_rate``
+     - whole
      - one session, 256 accounts
      - 19,681 with 6 macros
-     - the small build's sizes
    * - ``szp_egress``
-     - as instantiated
-     - 28,128
+     - whole
      - no size parameter
+     - 28,128
+   * - ``szp_egress_cancel``
+     - whole
+     - no size parameter
+     - EC_CELLS
    * - ``szp_config``
+     - whole
      - one session, 256 accounts, 4,096 instruments, 8,192 handles
      - 39,574 with 66 macros
-     - the small build's sizes
-   * - ``szp_kill_sweep``
-     - one session, 16 accounts, 1,024 handles
-     - 40,167
-     - 54,908 at the small build's sizes. The reduced sizes keep the 16
-       banks of 32 handles that one step compares and shorten the walk to two
-       rows.
    * - ``szp_audit``
+     - whole, over the limit
      - 256 accounts
      - 51,840 with 47 macros
-     - run alone with ``PNR_CELL_LIMIT=60000``
    * - ``szp_static``
+     - whole, over the limit
      - 4,096 instruments
      - 46,366 with 96 macros
-     - run alone with ``PNR_CELL_LIMIT=60000``
+   * - ``szp_kill``
+     - whole, over the limit
+     - one session, 16 accounts, 1,024 handles
+     - 191,975 (hierarchical count), of which the ownership summary about
+       147,000
+   * - ``szp_kill``
+     - ``szp_kill_verdict``
+     - one session, 256 accounts
+     - 835 with 4 macros
+   * - ``szp_kill``
+     - ``szp_kill_sweep``
+     - one session, 8 accounts, 1,024 handles
+     - 37,993
+   * - ``szp_lookup``
+     - whole, over the limit
+     - 512 instruments, 512 handles
+     - over 40,000
+   * - ``szp_lookup``
+     - ``szp_lookup_instr``, ``szp_lookup_coid``, ``szp_lookup_ai``
+     - 512 instruments; 512 handles; 512 handles
+     - LI_CELLS; 33,787 with 24 macros; 39,510 with 34 macros
    * - ``szp_order_table``
+     - whole, over the limit
      - 512 handles
      - 101,777 with 92 macros
-     - over 60,000, not placed
+   * - ``szp_order_table``
+     - ``szp_order_store``, ``szp_order_free_list``, ``szp_order_notional``
+     - 512 handles; 512 handles; none
+     - about 8,000, 1,000 and 13,000 (hierarchical counts)
    * - ``szp_exec``
+     - whole, over the limit
      - 512 handles
      - 100,595
-     - over 60,000, not placed
-   * - ``szp_lookup``
-     - 256 instruments, 512 handles
-     - 225,020 with 58 macros
-     - over 60,000, not placed
+   * - ``szp_exposure``
+     - whole, over the limit
+     - 256 accounts, 512 handles
+     - over 40,000
+   * - ``szp_exposure``
+     - ``szp_exposure_ledger``, ``_view``, ``_net``, ``_fill``, ``_readback``
+     - 256 accounts and 512 handles for the ledger, none for the others
+     - about 14,000, 29,000, 21,000, 14,000 and 6,600 (hierarchical counts)
 
-The first step of ``make pnr UNIT=<module>`` prints these counts, and
-``make gate-test UNIT=szp_kill_sweep`` prints the count at the small build's
-sizes. Reduced sizes do not help the audit and static units, because the audit
-FIFO, commit queue and carry memory and the 96-bit notional and collar
-products do not scale with the account or instrument count. The order table,
-execution lane and lookup keep their stages, banks and the depth of their
-hash and forwarding logic at 512 handles, and that logic, not the tables,
-makes most of their cells, so no size that keeps it fits a layout run here.
-The exposure unit has no layout size.
+The kill sweep at 16 accounts mapped to 40,167 cells. At 8 accounts it
+keeps the 16 banks of 32 handles that one step compares and the walk of
+two rows, and its gate-level tests take a netlist of the small build's sizes
+(54,908 cells). The ownership summary keeps 16 banks of 32 handles at any
+size and maps to 53,785 cells even at 2 accounts and 512 handles, so it is
+laid out only within the kill unit's own run. The lookup's tables map to
+macros from 512 instruments and 512 handles; at 256 instruments the
+instrument table's eight slot RAMs have 64 rows and map to flops, which
+made most of the 225,020 cells of the lookup's earlier layout size. The
+exposure unit's order and execution arithmetic (``szp_exposure_order_math``
+and ``szp_exposure_exec_math``) map to about 128,000 and 77,000 cells, and the
+execution lane's release logic is combinational, so those run only within
+their unit's own run. Reduced sizes do not bring the audit and static units
+under the limit, because the audit FIFO, commit queue and carry memory and
+the 96-bit notional and collar products do not scale with the account or
+instrument count (the static unit at 512 instruments still maps to 44,837
+cells and the audit unit at 64 accounts to 57,638).
 
 The floorplan is sized at 40 % utilization of the synthesized area. The die
 edge holds about 10 pins per um on M4 and M5, so a unit with many port bits
-for its area needs a larger die. The issue unit (2,348 port bits) runs at 25 %
-and the kill sweep (9,260 port bits) at 9 %. The decision runs at 35 %,
-because the slot interface's read-ahead ports brought it to 3,072 pins, and
-pin placement at 40 % found only 3,004 positions on its edge. The
-configuration and audit units run at 30 %, because at 40 % detailed placement
-left 6 cells of the configuration unit unplaced and 262 hold buffers of the
-audit unit after clock tree synthesis. A first issue run at 40 %, when the
-unit had 2,128 pins, stopped in pin placement with 1,912 pin positions.
+for its area needs a larger die. The issue unit (2,348 port bits) runs at
+25 %. The decision runs at 35 %, because the slot interface's read-ahead
+ports brought it to 3,072 pins, and pin placement at 40 % found only 3,004
+positions on its edge. The kill sweep's 8,776 port bits take pins on M6 and
+M7 as well as M4 and M5, which gives 10,924 positions at 25 %. On M4 and M5
+alone it needed 9 %, and the detailed route of that die passed 20 GB. The
+order store and exposure ledger run at 30 % and the exposure view at 15 %
+for their pins, and the kill verdict at 15 %, so that its row of four macros
+fits inside the core. The audit unit keeps 30 %, because at 40 % clock tree
+synthesis left 262 of its hold buffers unplaced.
+
+The configuration unit runs at 30 % with its 66 macros placed in rows
+10 um by 12 um apart in the middle of the core (``syn/szp_pnr_macro_rows.tcl``,
+through the flow's ``MACRO_PLACEMENT_TCL``). The flow's macro placer put its
+tall 2048-row macros against the die edge 4 um apart, pin placement then put
+3,874 of the 4,068 pins within 6 um of a macro, and detailed placement could
+not move some of their port buffers past the macros to a free row. That left
+6 cells unplaced at 40 % and one input buffer at 30 %. With the macros in
+the middle, no pin lies within 6 um of one and detailed placement places
+every cell.
 
 The SDC measures every port delay from the clock at one of the unit's own
 registers (``-reference_pin``), because a neighbouring unit's registers hang on
