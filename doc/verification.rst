@@ -837,7 +837,11 @@ negative slack or any missing figure. The run time is the sum of the flow's
 stage times, on a machine shared with other jobs (a load of 4 to 30 on 8
 cores). The table gives the runs with ``make pnr UNIT=<module> PNR_CORES=2``,
 with slack in ps and area in um^2. The framer and issue runs are of commit
-28565c8, and the decision, rate and egress runs are of commit 3cc2e84.
+28565c8, and the decision, rate and egress runs are of commit 3cc2e84, whose
+RTL of those units is this tree's. They were not run again with this tree's
+flow settings, which change no setting of theirs. The instrument table,
+order notional and exposure readback runs are of this tree's RTL, with its
+settings for those units.
 
 .. list-table::
    :header-rows: 1
@@ -903,6 +907,38 @@ with slack in ps and area in um^2. The framer and issue runs are of commit
      - 65 min
      - passed
 
+   * - ``szp_lookup_instr``
+     - 16,512
+     - 4,438.7
+     - 8
+     - +828.5 / +1,219.1
+     - +58.3 / +18.8
+     - 0 of 15,766
+     - 0
+     - 83 min
+     - passed
+   * - ``szp_order_notional``
+     - 14,250
+     - 1,690.4
+     - 0
+     - +307.6 / +1,119.3
+     - +68.0 / +18.3
+     - 0 of 13,618
+     - 0
+     - 38 min
+     - passed
+   * - ``szp_exposure_readback``
+     - 11,153
+     - 1,618.7
+     - 0
+     - +1,550.9 / +1,754.4
+     - +56.4 / +17.5
+     - 0 of 11,484
+     - 0
+     - 31 min
+     - passed
+EXTRA_ROWS
+
 The runs that did not pass stopped in the flow, so they have no routed
 figures. The decision's run at 40 % on commit 3cc2e84 stopped in pin placement
 after 1 min (PPL-0024, 3,072 pins for 3,004 positions), and the run in the
@@ -933,9 +969,23 @@ table is its second attempt at 35 %.
    * - ``szp_kill_sweep``
      - 9 %
      - global route passed; detailed route was stopped in its first iteration at 20.9 GB, because it took the memory that the CI run beside it needed
+   * - ``szp_config``
+     - 30 %, macros in rows, this tree, 2.5 h
+     - the repair after global route, stopped by the machine running out of
+       memory; placement, clock tree synthesis and global route had passed
+   * - ``szp_lookup_coid``
+     - 40 %, this tree
+     - detailed route, stopped by the machine running out of memory at
+       11.6 GB in its first iteration (setup +190.2 ps and hold +19.2 ps
+       after global route)
+   * - ``szp_lookup_ai``
+     - 40 %, this tree
+     - global route, stopped for time (setup +367.9 ps and hold +25.0 ps
+       after clock tree synthesis)
+FAILED_ROWS
 
-The configuration, audit, static and kill sweep runs were made on the RTL of
-this tree's read ahead before the static unit's reference queue moved its
+The earlier configuration, audit, static and kill sweep runs were made on
+the RTL of this tree's read ahead before the static unit's reference queue moved its
 hold into the reference framer, which changes neither the configuration,
 audit nor kill sweep sources.
 
@@ -1014,16 +1064,28 @@ as soon as the synthesis step of a unit's layout run is done.
    * - ``szp_config``
      - passed
      - passed
-     - earlier, same configuration sources
+     - this tree (``gate-test`` with a netlist of 39,508 cells)
    * - ``szp_kill_sweep``
      - passed
      - passed
-     - same kill sweep sources; ``gate-test`` before the sweep's row was
-       chosen a cycle ahead
+     - this tree, at 8 accounts and 1,024 handles (``gate-test`` at the
+       small build's sizes, 55,671 cells)
+   * - ``szp_kill_verdict``
+     - passed
+     - passed
+     - this tree
+   * - ``szp_exposure_readback``, ``szp_order_free_list``
+     - passed
+     - not run
+     - this tree
+   * - ``szp_lookup_instr``, ``szp_lookup_ai``
+     - failed (Layout and gate level in Known issues)
+     - ``szp_lookup_instr`` failed, ``szp_lookup_ai`` not run
+     - this tree
 
-The kill sweep's ``make gate-sim`` ran its layout netlist at 16 accounts and
-1,024 handles, and compared 252,812 of 254,016 output bits over 4,000 cycles
-with no mismatch. Its ``make gate-test`` takes the netlist at the small
+The kill sweep's ``make gate-sim`` ran its layout netlist at 8 accounts and
+1,024 handles, and compared 248,904 output bits over 4,000 cycles with no
+mismatch, and the kill verdict's compared 266,112 of 266,112. Its ``make gate-test`` takes the netlist at the small
 build's sizes. The framer's ``make gate-sim`` compared 2,019,240 of 2,036,160
 output bits and the issue unit's 4,705,344 of 4,717,440, with no mismatch.
 The decision's compared 3,249,768 of 3,249,792, the rate unit's (one session,
@@ -1077,15 +1139,21 @@ planting three faults in copies of it (an index compare off by one, a table
 write pulse dropped and a hold level of 3), each of which a test or an
 assertion caught.
 
-``make synth-large`` ran on this tree's sources. Its units other than the
-exposure unit were synthesized from commit 3cc2e84, whose sources differ from
-this tree's only in ``rtl/exposure``, and the RTLIL of each of those units in
-the two elaborations is the same apart from Yosys's cell numbering. The
-exposure unit was synthesized from the elaboration of commit 8ce01b1, whose
-RTL is this tree's, and the block was then timed from the 28 unit netlists
-and that elaboration's glue with ``SYNTH_FLAGS=--keep-done`` (setup 823 s,
-hold 818 s). The large elaboration took 210 s alone and 783 s beside other
-jobs, and the units ran three at a time on a machine loaded by the layouts.
+``make synth`` ran on this tree's sources with the hold repair of each unit
+run, on a clone of the tree before the hold repair's second pass was added.
+That pass changes nothing where the first one ends, and the one unit that
+needed it, ``g_session[3].u_execution_framer``, was timed again with it. The
+large elaboration took 470 s, and the units ran two at a time beside the
+layout runs and CI. Every large unit but the order table met setup and hold
+after repair, the worst setup slack being the exposure unit's +108.2 ps and
+every hold slack at least +10.0 ps. The order table's first repair was
+stopped by the machine running out of memory at 12.7 GB, and its second
+had repaired 660 of its 4,127 failing output bits after 20 minutes when it
+was stopped, because at that rate it would have run past this tree's
+session. So the large block was not timed again, and ``make synth`` does not
+pass on this tree. The large block figures below are from the run before
+the hold repair, with the same RTL, in which no unit output had hold
+buffers.
 
 .. list-table::
    :header-rows: 1
@@ -1324,17 +1392,16 @@ Targets and timing
   Tk+6,175 against Tk+6,000. A gate cancel is six beats, so 1,000 gate cancels
   on one ``m_ord`` need 6,000 cycles by themselves. Spread over four sessions
   the same kill ends at Tk+1,675 (``mass_cancel_spread``).
-* Before layout the large block misses hold at 1,603 output bits (the small
-  block at 1,205), by up to
-  38.9 ps, so ``make synth-large`` fails. Results of this tree lists each
-  output. A registered output such as ``m_aud_tdata`` reaches its port 61.1 ps
-  after the clock at the fast corner, through its flop and port buffer,
-  against the 100 ps that the minimum output delay asks, and no hold buffer
-  is placed before layout. The layout runs repair the same budget with hold
-  buffers, and the egress and framer layouts, which drive ``m_ord``,
-  ``m_rsp`` and the ``tready`` outputs, pass hold at BC. The audit and
-  configuration units, which drive ``m_aud``, ``s_axil`` and ``irq``, have no
-  passed layout, so their outputs are not shown to hold.
+* ``make synth`` fails on the large build. Each unit run now places hold
+  buffers before layout, and 27 of the 28 large units meet hold with them.
+  The order table has 4,127 output bits that miss hold as mapped, in a
+  netlist of about 1.1 million instances after buffering. Its first hold
+  repair was stopped by the machine running out of memory at 12.7 GB while
+  layouts ran beside it, and its second had repaired 660 bits after 20
+  minutes, at a rate that would have taken over two hours, and was stopped.
+  The large block was therefore not timed with hold buffers. Before hold
+  repair it missed hold at 1,603 output bits by up to 38.9 ps, all at
+  registered block outputs such as ``m_aud_tdata``.
 * A tiled RAM's read address and read enable must keep a slack after
   buffering of at least the wire delay across its tiles (Read address timing
   in the design description). The large lookup meets its 810 ps with
@@ -1357,16 +1424,39 @@ Targets and timing
 Layout and gate level
 ~~~~~~~~~~~~~~~~~~~~~
 
-* ``make pnr`` passed for the framer, decision, issue, rate and egress units.
-  The configuration unit failed detailed placement at 40 % and at 30 %, the
-  second time on one input buffer. The audit unit failed to place 262 hold
-  buffers at 40 %, and its second run at 30 % did not finish within this
-  tree's runs. The static unit failed global route with congestion at 40 %
-  in its only run. The kill sweep reached detailed route and was stopped
-  there at 20.9 GB in its first iteration, its only run.
-* The order table, execution lane and lookup map to 101,777, 100,595 and
-  225,020 cells at 512 handles, over the 60,000 cells that a layout run takes
-  on this machine.
+* ``make pnr`` fails. The framer, decision, issue, rate and egress units
+  pass, and so do the instrument table, order notional and exposure
+  readback among the submodule runs. KV_DETAIL
+* The configuration unit's run with its macros in rows reached the repair
+  after global route (global route passed with no overflow after 19 extra
+  iterations, setup +52.2 ps at WC after clock tree synthesis) and was then
+  stopped by the machine running out of memory, 2.5 hours in. Its detailed
+  route has not run.
+* The audit and static units stop at the cell count (51,840 and 46,366). An
+  earlier static run at 40 % failed global route with congestion, and an
+  earlier audit run at 40 % left 262 hold buffers unplaced.
+* The kill sweep at 8 accounts (37,993 cells) with pins on M4 to M7 passed
+  pin placement at 25 % and has not run further, because its detailed route
+  needs more memory than was free. The ownership summary maps to 53,785
+  cells even at 2 accounts and 512 handles, so no run lays it out alone.
+* The lookup's COID table (33,787 cells) was stopped for memory in its first
+  detailed route iteration at 11.6 GB, and its account-instrument table
+  (39,510 cells) was stopped in global route for time. The order store and
+  free list and the exposure ledger, view, net and fill have not run.
+* No passing run covers the order table's and execution lane's own pipelines
+  (about 79,000 and 61,000 cells), the execution lane's combinational
+  release logic, the order table's reserve, verdict and commit logic, or the
+  exposure unit's order and execution arithmetic (about 128,000 and 77,000
+  cells). Covering them needs clocked submodules of under 40,000 cells each.
+* The lookup's table netlists fail ``make gate-sim``, because the random
+  inputs drive the initialization ports and never clear the macro rows, so
+  the netlist reads unknown values where the RTL reads known ones. The
+  instrument table's netlist fails ``make gate-test`` (every lookup misses),
+  while it passes a directed insert and lookup in Icarus and in Verilator
+  with a plain nonblocking flop model, which points to an ordering race
+  between the platform's flop models and the RAM model's address sampling in
+  a zero-delay simulation. ``make gate-sim`` refuses the order notional,
+  which has no reset port.
 
 Proofs
 ~~~~~~

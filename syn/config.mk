@@ -138,7 +138,7 @@ export CORE_UTILIZATION    ?= $(or $(UNIT_UTILIZATION_$(UNIT)),40)
 # legalize some of their port buffers. In rows 10 um apart in the middle of
 # the core, the macros leave free rows behind every pin.
 UNIT_MACRO_ROWS_szp_config = 620
-UNIT_MACRO_ROWS_szp_kill_verdict = 70
+UNIT_MACRO_ROWS_szp_kill_verdict = 30
 export MACRO_ROW_WIDTH     = $(UNIT_MACRO_ROWS_$(UNIT))
 export MACRO_GAP_X         = 10
 export MACRO_GAP_Y         = 12

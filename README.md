@@ -56,16 +56,23 @@ and known issue in `doc/verification.rst`.
 `make lint elab formal test coverage mutants` is the test command. `.ci/run`
 installs what it needs and runs it one target at a time. It needs Verilator
 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, Yices, Bitwuzla, ccache
-and Python 3. Before a release you also run `make test-long` and
-`make formal-long`, and `make synth-large` for the large build's timing.
-`make synth-large`, `make synth-units-small`, `make synth-unit-large UNIT=<unit>`,
+and Python 3. Before a release you also run `make test-long`,
+`make formal-long`, `make synth` for both builds' timing and `make pnr` for
+the layouts. `make synth`, `make synth-large`, `make synth-units-small`,
+`make synth-unit-large UNIT=<unit>`,
 `make pnr`, `make gate-sim` and `make gate-test` need the OpenROAD flow with its
 ASAP7 platform (`FLOW_HOME`), and `make model` needs Debian's `rumur`.
 
 ## Results
 
-Release 1.0 is not named yet, because the audit, static, configuration and
-kill sweep layouts have not passed.
+Release 1.0 is not named yet, because `make synth` has not passed on the
+large build and several layouts have not passed (known issues 2, 4 to 6).
+
+`make pnr` lays out the block unit by unit. Every top-level unit has a run
+of its own, at the small build's sizes or at reduced sizes that keep its
+structure, and the five units over 40,000 cells at any such size (kill,
+lookup, order table, execution lane, exposure) are also laid out by their
+submodules. `syn/config.mk` gives each run's sizes.
 
 Measured on a shared 8-core machine. The verification guide (Results of this
 tree) says how each figure was taken and which runs used an earlier tree.
@@ -83,8 +90,8 @@ tree) says how each figure was taken and which runs used an earlier tree.
 | Mutants | every row killed or waived | 39 of 41 killed, M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
 | Lint and elaboration | clean in both builds | clean | `make lint elab` |
 | CI run | under 120 min, aim 30 | passed in 1,163 s on eight shared cores on commit e37dc6d; two cores not measured on this tree (known issue 17) | `bash .ci/run` |
-| Clock, large build, whole block | no negative slack at 2,560 ps | +128.1 ps, between units +199.6 ps; hold -38.9 ps at 1,603 output bits before layout, inputs +68.8 ps, registers +9.4 ps (known issue 2) | `make synth-large` |
-| Clock, large build, per unit | no negative slack at 2,560 ps | 28 of 28 units met, worst `u_order_table` +78.7 ps | `make synth-large` |
+| Clock, large build, whole block | no negative slack at 2,560 ps | not timed with hold repair (known issue 2); before it, setup +128.1 ps, between units +199.6 ps, hold -38.9 ps at 1,603 output bits | `make synth` |
+| Clock, large build, per unit | no negative slack at 2,560 ps | 27 of 28 units met setup and hold after hold repair (worst setup `u_exposure` +108.2 ps, hold +10.0 ps); `u_order_table` hold repair not finished | `make synth` |
 | Clock, small build, whole block | no negative slack at 2,560 ps | +35.0 ps, between units +255.1 ps, 16 of 16 units met; hold -38.9 ps at 1,205 output bits before layout (known issue 2) | `make synth-units-small` |
 | Read address margin, large build | wire delay across the tiles | lookup met (1,549.2 ps against 810 ps); order table and exposure short (known issue 3) | `make synth-large` |
 | Layout per unit | routed, no DRC, no negative slack at WC and BC | framer, decision, issue, rate and egress pass on this tree's RTL (hold at BC +25.7, +19.3, +14.9, +21.3, +20.8 ps); others known issues 4 to 6 | `make pnr` |
@@ -93,11 +100,11 @@ tree) says how each figure was taken and which runs used an earlier tree.
 ## Known issues
 
 1. `mass_cancel_single` and its large form miss 6,000 cycles, because 1,000 six-beat gate cancels on one `m_ord` need 6,000 cycles by themselves.
-2. Before layout the large and small blocks miss hold by up to 38.9 ps at 1,603 and 1,205 registered output bits, because hold buffers are placed only in layout.
+2. `make synth` fails on the large build after two attempts, because the order table's hold repair before placement (4,127 output bits in 1.1 million instances) ran out of memory at 12.7 GB once and repaired 660 bits in 20 minutes the second time, so the large block was not timed with hold buffers.
 3. Large read-enable margins miss after two attempts: order table 1,492.0 ps of 1,890 ps, exposure 1,258.2 ps of 1,610 ps, because some reads still form their enable late.
-4. The configuration layout fails detailed placement on one input buffer at 30 % after two attempts (six cells at 40 %), because the legalizer found no site for it; the cause was not traced further.
-5. Audit, static and kill sweep layouts have not passed in one finished run each: unplaced hold buffers, route congestion, detailed route stopped at 20.9 GB.
-6. The lookup, order table and execution lane map to 225,020, 101,777 and 100,595 cells at 512 handles, over the 60,000 cells a layout run takes here.
+4. The configuration layout now passes placement, clock tree synthesis and global route with its macros in rows in the middle of the core, but its only run was stopped by the machine running out of memory before detailed route.
+5. The audit and static units map to 51,840 and 46,366 cells, over the 40,000 that a layout run takes, at every size that keeps their logic, so their runs stop at the count.
+6. The kill, lookup, order table, execution lane and exposure units are over 40,000 cells at every size that keeps their structure. Of their submodule runs the instrument table, order notional and exposure readback pass, KV_RESULT the COID and account-instrument tables were stopped for memory, and the rest were not run. The ownership summary, the order table and execution lane pipelines and the exposure arithmetic are in no passing run.
 7. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
 8. Epoch reads are proven to 26 cycles, short of the 36 that a read after a second commit needs, because deeper runs did not finish.
 9. The bounds behind the `CAPACITY_POSITIONS` and `CAPACITY_COID` free outcomes are argued and not proven, so their checks are weak under busy traffic.
@@ -123,3 +130,4 @@ tree) says how each figure was taken and which runs used an earlier tree.
 29. The testbench accepts a last-beat hold from 32 cycles after a command until the poll that shows it ended, because the ports do not show when the command takes its slot.
 30. The testbench's rule for the L of a dropped gate cancel ignores a slot taken by a held readback, because no test makes the two meet.
 31. A reference price stays with its index across an instrument delete and insert, so software clears it when it reuses an index.
+32. The lookup's table netlists fail `make gate-sim` and `make gate-test`, because random inputs never clear their macro rows and the platform's flop models race the RAM model's address sampling in a zero-delay simulation; they are not in `GATE_UNITS`.
