@@ -715,7 +715,7 @@ the parameters that the unit gives it.
    * - ``szp_egress_cancel``
      - whole
      - no size parameter
-     - EC_CELLS
+     - 8,168
    * - ``szp_config``
      - whole
      - one session, 256 accounts, 4,096 instruments, 8,192 handles
@@ -748,7 +748,7 @@ the parameters that the unit gives it.
    * - ``szp_lookup``
      - ``szp_lookup_instr``, ``szp_lookup_coid``, ``szp_lookup_ai``
      - 512 instruments; 512 handles; 512 handles
-     - LI_CELLS; 33,787 with 24 macros; 39,510 with 34 macros
+     - 12,779 with 8 macros; 33,787 with 24 macros; 39,510 with 34 macros
    * - ``szp_order_table``
      - whole, over the limit
      - 512 handles
@@ -797,8 +797,10 @@ positions on its edge. The kill sweep's 8,776 port bits take pins on M6 and
 M7 as well as M4 and M5, which gives 10,924 positions at 25 %. On M4 and M5
 alone it needed 9 %, and the detailed route of that die passed 20 GB. The
 order store and exposure ledger run at 30 % and the exposure view at 15 %
-for their pins, and the kill verdict at 15 %, so that its row of four macros
-fits inside the core. The audit unit keeps 30 %, because at 40 % clock tree
+for their pins, and the kill verdict at 15 %, because its four macros take
+most of a die at 40 %. Two kill verdict runs with its macros in rows in the
+middle of the core failed detailed route (DRT-0255, no path to some macro
+pins), and the run that passed leaves them to the flow's macro placer. The audit unit keeps 30 %, because at 40 % clock tree
 synthesis left 262 of its hold buffers unplaced.
 
 The configuration unit runs at 30 % with its 66 macros placed in rows
@@ -840,8 +842,8 @@ with slack in ps and area in um^2. The framer and issue runs are of commit
 28565c8, and the decision, rate and egress runs are of commit 3cc2e84, whose
 RTL of those units is this tree's. They were not run again with this tree's
 flow settings, which change no setting of theirs. The instrument table,
-order notional and exposure readback runs are of this tree's RTL, with its
-settings for those units.
+order notional, exposure readback, gate cancel queue and kill verdict runs
+are of this tree's RTL, with its settings for those units.
 
 .. list-table::
    :header-rows: 1
@@ -937,7 +939,26 @@ settings for those units.
      - 0
      - 31 min
      - passed
-EXTRA_ROWS
+   * - ``szp_egress_cancel``
+     - 10,788
+     - 1,334.5
+     - 0
+     - +688.8 / +995.0
+     - +79.1 / +19.5
+     - 0 of 10,528
+     - 0
+     - 47 min
+     - passed
+   * - ``szp_kill_verdict``
+     - 2,535
+     - 1,336.1
+     - 4
+     - +1,471.1 / +1,707.2
+     - +73.1 / +23.0
+     - 0 of 1,557
+     - 0
+     - 10 min
+     - passed
 
 The runs that did not pass stopped in the flow, so they have no routed
 figures. The decision's run at 40 % on commit 3cc2e84 stopped in pin placement
@@ -982,7 +1003,9 @@ table is its second attempt at 35 %.
      - 40 %, this tree
      - global route, stopped for time (setup +367.9 ps and hold +25.0 ps
        after clock tree synthesis)
-FAILED_ROWS
+   * - ``szp_kill_verdict``
+     - 15 %, macros in rows, this tree, twice
+     - detailed route, no path to some macro pins (DRT-0255)
 
 The earlier configuration, audit, static and kill sweep runs were made on
 the RTL of this tree's read ahead before the static unit's reference queue moved its
@@ -1424,9 +1447,9 @@ Targets and timing
 Layout and gate level
 ~~~~~~~~~~~~~~~~~~~~~
 
-* ``make pnr`` fails. The framer, decision, issue, rate and egress units
-  pass, and so do the instrument table, order notional and exposure
-  readback among the submodule runs. KV_DETAIL
+* ``make pnr`` fails. The framer, decision, issue, rate, egress and gate
+  cancel queue units pass, and so do the kill verdict, instrument table,
+  order notional and exposure readback among the submodule runs.
 * The configuration unit's run with its macros in rows reached the repair
   after global route (global route passed with no overflow after 19 extra
   iterations, setup +52.2 ps at WC after clock tree synthesis) and was then

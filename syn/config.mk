@@ -113,8 +113,9 @@ export HOLD_SLACK_MARGIN    = 25
 # The die edge holds about 10 pins per um on M4 and M5. The issue unit has
 # more port bits than a die at 40 % utilization can place on its edge (2,128),
 # so it gets a larger die, and so does the kill sweep (below). The kill
-# verdict runs at 15 %, so that a row of its four macros fits inside the
-# core with room for rows around it. The configuration
+# verdict runs at 15 %, because its four macros take most of a die at 40 %.
+# With its macros in a row in the middle of the core, detailed route found
+# no path to some macro pins, so the flow's macro placer places them. The configuration
 # unit's 66 macros left 6 cells that detailed placement could not legalize at
 # 40 %, so it gets 30 %. The audit unit's hold repair after clock tree
 # synthesis left 262 of its hold buffers unplaced at 40 %, so it gets 30 % too.
@@ -138,7 +139,6 @@ export CORE_UTILIZATION    ?= $(or $(UNIT_UTILIZATION_$(UNIT)),40)
 # legalize some of their port buffers. In rows 10 um apart in the middle of
 # the core, the macros leave free rows behind every pin.
 UNIT_MACRO_ROWS_szp_config = 620
-UNIT_MACRO_ROWS_szp_kill_verdict = 30
 export MACRO_ROW_WIDTH     = $(UNIT_MACRO_ROWS_$(UNIT))
 export MACRO_GAP_X         = 10
 export MACRO_GAP_Y         = 12

@@ -94,8 +94,8 @@ tree) says how each figure was taken and which runs used an earlier tree.
 | Clock, large build, per unit | no negative slack at 2,560 ps | 27 of 28 units met setup and hold after hold repair (worst setup `u_exposure` +108.2 ps, hold +10.0 ps); `u_order_table` hold repair not finished | `make synth` |
 | Clock, small build, whole block | no negative slack at 2,560 ps | +35.0 ps, between units +255.1 ps, 16 of 16 units met; hold -38.9 ps at 1,205 output bits before layout (known issue 2) | `make synth-units-small` |
 | Read address margin, large build | wire delay across the tiles | lookup met (1,549.2 ps against 810 ps); order table and exposure short (known issue 3) | `make synth-large` |
-| Layout per unit | routed, no DRC, no negative slack at WC and BC | framer, decision, issue, rate and egress pass on this tree's RTL (hold at BC +25.7, +19.3, +14.9, +21.3, +20.8 ps); others known issues 4 to 6 | `make pnr` |
-| Gate-level netlists | leave reset known, pass top-level tests | framer, issue, decision, rate, egress, configuration and kill sweep pass `accept_basic` and `kill_account`; all but configuration and kill sweep on this tree's sources | `make gate-sim`, `make gate-test` |
+| Layout per unit | routed, no DRC, no negative slack at WC and BC | framer, decision, issue, rate, egress and gate cancel queue pass, and the kill verdict, instrument table, order notional and exposure readback submodules (hold at BC +14.9 ps or more); the rest known issues 4 to 6 | `make pnr` |
+| Gate-level netlists | leave reset known, pass top-level tests | framer, issue, decision, rate, egress, configuration, kill sweep and kill verdict pass `accept_basic` and `kill_account`; the lookup tables fail (known issue 32) | `make gate-sim`, `make gate-test` |
 
 ## Known issues
 
@@ -104,7 +104,7 @@ tree) says how each figure was taken and which runs used an earlier tree.
 3. Large read-enable margins miss after two attempts: order table 1,492.0 ps of 1,890 ps, exposure 1,258.2 ps of 1,610 ps, because some reads still form their enable late.
 4. The configuration layout now passes placement, clock tree synthesis and global route with its macros in rows in the middle of the core, but its only run was stopped by the machine running out of memory before detailed route.
 5. The audit and static units map to 51,840 and 46,366 cells, over the 40,000 that a layout run takes, at every size that keeps their logic, so their runs stop at the count.
-6. The kill, lookup, order table, execution lane and exposure units are over 40,000 cells at every size that keeps their structure. Of their submodule runs the instrument table, order notional and exposure readback pass, KV_RESULT the COID and account-instrument tables were stopped for memory, and the rest were not run. The ownership summary, the order table and execution lane pipelines and the exposure arithmetic are in no passing run.
+6. The kill, lookup, order table, execution lane and exposure units are over 40,000 cells at every size that keeps their structure. Of their submodule runs the kill verdict, instrument table, order notional and exposure readback pass, the kill sweep did not get the memory for its detailed route, the COID and account-instrument tables were stopped for memory, and the rest were not run. The ownership summary, the order table and execution lane pipelines and the exposure arithmetic are in no passing run.
 7. Exposure forwarding is proven over the whole window only with a 16-bit ledger, because full width does not finish. The 104-bit case is argued.
 8. Epoch reads are proven to 26 cycles, short of the 36 that a read after a second commit needs, because deeper runs did not finish.
 9. The bounds behind the `CAPACITY_POSITIONS` and `CAPACITY_COID` free outcomes are argued and not proven, so their checks are weak under busy traffic.
