@@ -1129,18 +1129,19 @@ Results of this tree
 The README gives one line per figure. This section says how each was taken
 and what was not run, on a shared 8-core machine.
 
-``.ci/run`` ran on a fresh clone of commit e37dc6d, whose sources are this
-tree's, with an empty ``HOME`` and eight cores shared with a layout run. It
-passed in 1,163 s: lint 11 s, elab 34 s, formal 217 s, test 758 s, coverage
-10 s and mutants 133 s. ``make formal`` passed its 23 proofs. ``make test``
-passed 294 of its 295 tests, the other being the known issue of the mass
-cancel on one session, and every top-level test measured a latency of 20 and
-20. ``make coverage`` found 98.7 % of lines and 98.8 % of branches in each
-build, with no exclusion, and all 58 cover points hit. ``make mutants``
-killed 39 of its 41 rows, and the two waived rows (M020 and M027) survived as
-expected. The two-core time was not measured on this tree. Its last measure,
-2,740 s on commit ac8567d with ``JOBS=2`` on two pinned cores, is from before
-this tree's added tests.
+``.ci/run`` ran on a fresh clone of commit 0e41735, whose RTL, testbench,
+proofs and scripts are this tree's (later commits change only layout
+settings and documents), with an empty ``HOME`` and eight cores shared with
+synthesis and layout runs. It passed in 1,767 s: lint 17 s, elab 44 s,
+formal 327 s, test 1,172 s, coverage 17 s and mutants 190 s. ``make formal``
+passed its 23 proofs. ``make test`` passed 294 of its 295 tests, the other
+being the known issue of the mass cancel on one session, and every
+top-level test measured a latency of 20 and 20. ``make coverage`` found 98.7 %
+of lines and 98.8 % of branches in each build, with no exclusion, and all 58
+cover points hit, and ``make mutants`` killed 39 of its 41 rows, the two waived rows (M020
+and M027) surviving as expected. The two-core time was not measured on this
+tree. Its last measure, 2,740 s on commit ac8567d with ``JOBS=2`` on two
+pinned cores, is from before this tree's added tests.
 
 ``make test-long`` was not run on this tree. Of its forms added on this tree,
 ``open_totals_wrap_large`` passed on its own on the design of commit 8ce01b1,

@@ -89,7 +89,7 @@ tree) says how each figure was taken and which runs used an earlier tree.
 | RTL coverage | 90 % of lines and branches, every cover point | 98.7 % and 98.8 % in each build, no exclusion, 58 of 58 points | `make coverage` |
 | Mutants | every row killed or waived | 39 of 41 killed, M020 and M027 waived, each proven equivalent by `make formal` | `make mutants` |
 | Lint and elaboration | clean in both builds | clean | `make lint elab` |
-| CI run | under 120 min, aim 30 | passed in 1,163 s on eight shared cores on commit e37dc6d; two cores not measured on this tree (known issue 17) | `bash .ci/run` |
+| CI run | under 120 min, aim 30 | passed in 1,767 s on eight cores shared with synthesis and layout, on commit 0e41735; two cores not measured on this tree (known issue 17) | `bash .ci/run` |
 | Clock, large build, whole block | no negative slack at 2,560 ps | not timed with hold repair (known issue 2); before it, setup +128.1 ps, between units +199.6 ps, hold -38.9 ps at 1,603 output bits | `make synth` |
 | Clock, large build, per unit | no negative slack at 2,560 ps | 27 of 28 units met setup and hold after hold repair (worst setup `u_exposure` +108.2 ps, hold +10.0 ps); `u_order_table` hold repair not finished | `make synth` |
 | Clock, small build, whole block | no negative slack at 2,560 ps | +35.0 ps, between units +255.1 ps, 16 of 16 units met; hold -38.9 ps at 1,205 output bits before layout (known issue 2) | `make synth-units-small` |
