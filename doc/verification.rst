@@ -1263,11 +1263,13 @@ slack of each output that misses.
      - 2 and 1
      - -1.9 and -2.3 ps
 
-``make synth-units-small`` ran on the same sources in the same way: its
-units other than the exposure unit from commit 3cc2e84, the exposure unit
-from commit 8ce01b1, and the block with ``SYNTH_FLAGS=--keep-done`` (setup
-401 s, hold 276 s). Every unit meets after buffering, the worst being
-``u_lookup`` with +22.6 ps and the exposure unit with +156.6 ps.
+``make synth-units-small`` ran on this tree's sources with the hold repair,
+and passed. Its units other than ``u_exec`` ran with the second hold pass,
+and ``u_exec`` needed none. The units ran one at a time until the
+execution lane and then five at a time from the same elaboration, and the
+block was timed with ``SYNTH_FLAGS=--keep-done`` (setup 310 s, hold
+351 s). Every unit meets setup and hold after repair, the worst setup being
+``u_lookup`` with +22.7 ps and every hold slack at least +10.0 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1281,25 +1283,25 @@ from commit 8ce01b1, and the block with ``SYNTH_FLAGS=--keep-done`` (setup
      - 0
      - inside ``u_order_table`` (notional product)
    * - Setup between units
-     - +255.1 ps
+     - +232.0 ps
      - 0
      - ``u_lookup`` to ``u_exposure``
    * - Block hold, fast corner
-     - -38.9 ps
-     - 1,205
-     - ``u_audit`` to ``m_aud_tdata``
+     - +10.6 ps
+     - 0
+     - ``u_egress`` to ``m_rsp_tvalid``
    * - Hold from the input ports
      - +57.8 ps
      - 0
      - ``s_axil_awvalid`` to ``s_axil_awready``
    * - Hold to the output ports
-     - -38.9 ps
-     - 1,205
-     - ``u_audit`` to ``m_aud_tdata``
-   * - Hold between registers
-     - +9.4 ps
+     - +10.6 ps
      - 0
-     - inside ``u_audit`` and ``u_decision`` (carry RAM write address)
+     - ``u_egress`` to ``m_rsp_tvalid``
+   * - Hold between registers
+     - +11.4 ps
+     - 0
+     - inside ``u_audit`` (carry and FIFO RAM write data)
 
 .. list-table::
    :header-rows: 1

@@ -92,7 +92,7 @@ tree) says how each figure was taken and which runs used an earlier tree.
 | CI run | under 120 min, aim 30 | passed in 1,767 s on eight cores shared with synthesis and layout, on commit 0e41735; two cores not measured on this tree (known issue 17) | `bash .ci/run` |
 | Clock, large build, whole block | no negative slack at 2,560 ps | not timed with hold repair (known issue 2); before it, setup +128.1 ps, between units +199.6 ps, hold -38.9 ps at 1,603 output bits | `make synth` |
 | Clock, large build, per unit | no negative slack at 2,560 ps | 27 of 28 units met setup and hold after hold repair (worst setup `u_exposure` +108.2 ps, hold +10.0 ps); `u_order_table` hold repair not finished | `make synth` |
-| Clock, small build, whole block | no negative slack at 2,560 ps | +35.0 ps, between units +255.1 ps, 16 of 16 units met; hold -38.9 ps at 1,205 output bits before layout (known issue 2) | `make synth-units-small` |
+| Clock, small build, whole block | no negative slack at 2,560 ps | +35.0 ps, between units +232.0 ps, hold +10.6 ps, 16 of 16 units met setup and hold after hold repair | `make synth-units-small` |
 | Read address margin, large build | wire delay across the tiles | lookup met (1,549.2 ps against 810 ps); order table and exposure short (known issue 3) | `make synth-large` |
 | Layout per unit | routed, no DRC, no negative slack at WC and BC | framer, decision, issue, rate, egress and gate cancel queue pass, and the kill verdict, instrument table, order notional and exposure readback submodules (hold at BC +14.9 ps or more); the rest known issues 4 to 6 | `make pnr` |
 | Gate-level netlists | leave reset known, pass top-level tests | framer, issue, decision, rate, egress, configuration, kill sweep and kill verdict pass `accept_basic` and `kill_account`; the lookup tables fail (known issue 32) | `make gate-sim`, `make gate-test` |
